@@ -1,0 +1,933 @@
+Linhares-PSD interface specification
+====================================
+
+Linhares-PSD takes twelve 14-bit ADC channels from one time-multiplexed bus, triggers on a
+decimated FIR, keeps the last 4,096 samples of every channel in protected ring buffers, and
+runs a 2,048-sample frequency-domain optimal filter on every enabled channel of every event.
+One record per trigger leaves on a 32-bit AXI4-Stream port. Configuration and coefficient
+loads use APB4. Everything runs on one clock.
+
+This document is what verification works from. Every number a test needs is given here once,
+and where the arithmetic decides a record field it is given to the bit. The block is built in
+two variants from one top, ``lh_top``. Linhares-PSD-C (``lh_psd_c``) carries the classifier.
+Linhares-PSD-R (``lh_psd_r``) has no classifier and appends raw windows to selected records.
+
+Ports
+-----
+
+Both variants have the same ports. Every input is sampled on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 64 MHz clock. A sample period is 128 cycles.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset, deasserted internally through a two-flop synchronizer.
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - One ADC beat in this cycle.
+   * - ``adc_channel_i``
+     - in
+     - 4
+     - Channel of the beat, 0 to 11.
+   * - ``adc_sample_i``
+     - in
+     - 14
+     - Two's complement sample.
+   * - ``adc_sat_i``
+     - in
+     - 1
+     - The ADC saturated on this sample.
+   * - ``timestamp_i``
+     - in
+     - 48
+     - Free-running time, sampled as described under Trigger.
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 controls.
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes.
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection. Ignored.
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, valid with ``pready_o`` in the access phase of a read.
+   * - ``pready_o``
+     - out
+     - 1
+     - High in every cycle outside reset, except while a CS_WDATA_HI write waits for room in the
+       store's write buffer.
+   * - ``pslverr_o``
+     - out
+     - 1
+     - Error response, valid with ``pready_o``.
+   * - ``m_axis_tdata_o``
+     - out
+     - 32
+     - Record word.
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Word valid. Once high it stays high with stable data until accepted.
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Sink ready. May be low for any number of cycles.
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last word of a record (the CRC word).
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_MASK``.
+
+Reset
+-----
+
+``rst_ni`` low resets every flop of the block asynchronously. The internal reset is released
+by a two-flop synchronizer, so the logic leaves reset on the second rising edge of ``clk_i``
+after ``rst_ni`` rises. We call that edge the end of reset. In the cycles between the rise of
+``rst_ni`` and the end of reset the block behaves as in reset:
+
+* ``pready_o``, ``pslverr_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o`` and ``irq_o`` are low.
+  An APB transfer is held in its access phase until ``pready_o`` rises.
+* ADC beats are ignored and not counted.
+
+The first cycle after the end of reset is an ordinary cycle: an ADC beat is accepted, and an
+APB access phase in that cycle completes with ``pready_o`` high. Reset restores every register
+to its reset value, discards every event in flight, and restarts sequence numbers and the
+sample index at zero. RAM contents are left in place, so a coefficient set stays in the store
+but is invalid after reset until it is loaded again (and, once the scrubber is built, until the
+scrubber has verified its stored CRC). Ring contents written before reset never reach a window
+because triggers are armed only after 512 fresh samples of every channel (see Trigger).
+
+There is one clock domain and one reset, so no port sees another domain's reset.
+
+ADC bus
+-------
+
+Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
+
+* A beat of channel 0 opens a sample period. The sample index ``sidx`` counts periods: the first
+  channel-0 beat after the end of reset has ``sidx`` 0. ``sidx`` is 32 bits and wraps; every
+  comparison of sample indices in this document is modulo 2^32, by the sign of the difference.
+* The bus should deliver channels 0 to 11 once each per period, in any order after channel 0, at
+  most 12 beats per 128 cycles. Consecutive beats may be in consecutive cycles.
+* A beat of a channel above 11, a second beat of one channel in a period, and any beat before
+  the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``.
+* A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
+  Its decimator sum adds nothing for that period and its ring lane keeps the value it held (the
+  sample of that channel four periods earlier, or zero after reset).
+
+Trigger
+-------
+
+Every channel is decimated by 8 and filtered by a 64-tap FIR whose taps are shared by all
+channels. Decimated block ``m`` holds samples ``8m`` to ``8m+7``.
+
+.. code-block:: text
+
+   d[c][m] = sum of the samples of channel c in block m            (17-bit signed)
+   S[c][m] = sum over k = 0..63 of FIR_TAP[k] * d[c][m-k]          (exact, 40-bit signed)
+
+Channel ``c`` fires in block ``m`` when all of these hold:
+
+* ``CTRL.RUN`` is 1 and bit ``c`` of ``CH_EN`` is 1.
+* ``m >= 64`` (armed). Block 64 is the first whose FIR history holds only samples written
+  since reset, and its windows start at sample 0 or later.
+* ``S[c][m] >= 256 * THRESH[c]`` and ``S[c][m-1] < 256 * THRESH[c]``.
+* The channel has not fired since reset, or ``m - m_last >= HOLDOFF[c]``, where ``m_last`` is
+  the block of its last firing.
+
+The firing's sample index is ``8m``. Block ``m`` is evaluated during blocks ``m+1`` and
+``m+2``, and its decisions take effect in the period ``8m+16`` (the period opened by the
+channel-0 beat of sample ``8m+16``), using configuration values of that time.
+
+Coincidence
+~~~~~~~~~~~
+
+The first firing outside an open window opens a coincidence window at block ``m0``. The window
+covers blocks ``m0`` to ``m0 + COINC.WINDOW`` and closes in period ``8(m0 + COINC.WINDOW) + 16``.
+A channel that fires in the window for the first time counts toward the multiplicity.
+
+* If the number of counted channels reaches ``COINC.MULT`` (0 is taken as 1), one event is
+  issued at the close with ``T = 8 * m0``, ``FIRED`` the counted channels, and the timestamp
+  that ``timestamp_i`` had in the cycle of the channel-0 beat of sample ``T``.
+* Otherwise every firing of the window becomes a pulse mark.
+* A second firing of an already counted channel inside the window becomes a pulse mark.
+
+Pulse marks carry the channel and sample index ``8m`` of their firing and reach the scheduler
+in the period of the window's close, after the window's event if there is one.
+
+Ring buffers
+------------
+
+Every channel has a ring of 1,024 words of four samples, 4,096 samples deep. Sample ``s`` of
+a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds four 14-bit
+samples and one saturation bit (the OR of ``adc_sat_i`` over its four beats) under a (64,57)
+extended Hamming code. A word is written in the cycle after the beat of its lane 3 is accepted.
+
+The window of an event is samples ``T - 512`` to ``T + 1535`` of a channel, 512 words, since
+``T`` is a multiple of 8. It is complete once period ``T + 1536`` has opened. Its first word is
+overwritten in period ``T + 3587``, and no read of the window may happen from period
+``T + 3584`` on.
+
+Admission
+---------
+
+The scheduler gives every event a 32-bit sequence number on arrival, whether it is admitted or
+refused. Sequence numbers start at zero after reset and increase by one per trigger.
+
+Admission is one compare per arrival against a busy-until register ``B`` (a sample index). For
+an event arriving in period ``now`` with ``k`` enabled channels (``CH_EN`` at arrival):
+
+.. code-block:: text
+
+   C       = 0                                  if k = 0
+           = FIRST_PASS + (k - 1) * PASS        otherwise
+   start   = max(B, T + 1537)
+   finish  = start + C
+   admit   = (finish + PASS < T + 3584) and (the queue has a free entry)
+   if admit: B = finish
+
+with ``FIRST_PASS = 48`` and ``PASS = 20`` sample periods. These are the design's worst-case
+times: an event started in period ``s`` with ``k`` passes and no retry delivers its last channel
+result before period ``s + C`` ends. The extra ``PASS`` in the compare is the reserve for one
+retry. In every period, before any arrival of that period is judged, ``B`` is raised to
+``now + W`` if that is later, where ``W`` is the sum of the charges of the passes not yet issued
+(``FIRST_PASS`` for an event's first pass, ``PASS`` for the others). When the pipeline keeps
+its worst-case times this never changes ``B``. When the output is backpressured and the passes
+stall, it pushes the prediction later, so arrivals are refused only when their deadline is
+really at risk.
+
+The queue has 16 entries. An admitted event takes one from arrival until its record is handed
+to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
+the last entry in the queue, which keeps a count and the ``T`` and timestamp of the run's first
+trigger. If the queue is empty, the refusal takes an entry of its own that holds only a run.
+
+The head event starts once period ``T + 1537`` has opened and the previous event has issued
+all its passes. At start the deadline is checked again: if ``now + C >= T + 3584`` the event is
+not processed and becomes an overflow record with reason "late".
+
+Pile-up
+~~~~~~~
+
+An event is flagged pile-up if any pulse mark, or the ``T`` of any other event, has a sample
+index ``P`` with ``T - 512 <= P <= T + 1535``. A mark or trigger arriving after the event is
+compared with every queued event. One arriving before is caught by a register holding the
+latest ``P`` seen, compared when the event arrives. An event's own firings are not marks.
+
+Passes
+------
+
+A started event gets one pass per channel that was enabled in ``CH_EN`` when the event arrived,
+in channel order, whether or not the channel fired. Disabled channels get the flag "disabled" and no pass. At the issue of each
+pass the scheduler takes the channel's coefficient set with one test-and-hold in the store. If
+the set is not valid the channel gets "no coefficients" and no pass. The hold lasts until the
+channel's result is final, including a retry.
+
+A pass first reads the 512 pre-trigger samples of its channel and forms the baseline
+
+.. code-block:: text
+
+   b = floor((sum of samples T-512 .. T-1) / 512)        (arithmetic shift right by 9)
+
+It then streams ``x[n] = s[T - 512 + n] - b`` for ``n = 0 .. 2047`` (15-bit signed) as the
+complex sequence ``z[m] = x[2m] + j x[2m+1]``, ``m = 0 .. 1023``, through the forward
+transform, the filter and the inverse transform.
+
+Transform arithmetic
+--------------------
+
+All transforms run through one radix-2^2 single-path delay feedback pipeline of five stage
+pairs. Numbers are given as a signed mantissa and an exponent, value = mantissa * 2^exponent.
+The helpers below fix every rounding.
+
+.. code-block:: text
+
+   rhe(v, s)   v / 2^s rounded to the nearest integer, ties to even          (s >= 1)
+               v                                                              (s = 0)
+   q(v)        v if v >= 0, else -v - 1
+   sat(v, w)   v clamped to [-2^(w-1), 2^(w-1) - 1]
+   Tc[i]       nearest integer to 65536 * cos(2 pi i / 2048), i = 0 .. 2047
+   Ts[i]       nearest integer to 65536 * sin(2 pi i / 2048)
+   W2048(i)    Tc[i mod 2048] - j Ts[i mod 2048]                              (18-bit each)
+   cmul(a, w)  complex a * w with each part rounded: rhe(re, 16), rhe(im, 16)
+   bitrev10(p) p with its ten bits reversed
+
+Normalizer
+~~~~~~~~~~
+
+A sub-block is normalized on its own:
+
+.. code-block:: text
+
+   Q   = bitwise OR of q(v) over the real and imaginary parts of every sample of the sub-block
+   len = bit length of Q (0 when Q = 0)
+   sh  = 0                 if Q = 0
+       = len - 17          otherwise
+   if sh > 0:  v' = sat(rhe(v, sh), 18)
+   else:       v' = v * 2^(-sh)
+   exponent' = exponent + sh
+
+Complex FFT
+~~~~~~~~~~~
+
+A frame of 1,024 complex samples with 18-bit mantissas and one exponent is one sub-block. Each
+stage pair ``s = 1 .. 5`` takes every sub-block ``a`` of length ``L = 1024 / 4^(s-1)`` in stream
+order and produces four sub-blocks of length ``L / 4``:
+
+.. code-block:: text
+
+   for i in 0 .. L/2-1:  u[i] = a[i] + a[i+L/2];  u[i+L/2] = a[i] - a[i+L/2]
+   for i in 3L/4 .. L-1: u[i] = -j * u[i]
+   for h in 0, 1 and i in 0 .. L/4-1, with o = h*L/2:
+       v[o+i] = u[o+i] + u[o+i+L/4];  v[o+i+L/4] = u[o+i] - u[o+i+L/4]
+   quarter r of v (samples r*L/4 .. (r+1)*L/4 - 1, r = 0..3) gets twiddle index factor
+       f = (0, 2, 1, 3)[r]
+   if s < 5: v[r*L/4 + i] = cmul(v[r*L/4 + i], W2048(i * f * 2048 / L))
+   each quarter is then normalized as one sub-block, starting from the exponent of a
+
+After stage pair 5 every sub-block is one sample with its own exponent. Stream position ``p``
+holds bin ``bitrev10(p)`` of the DFT ``Z[k] = sum over m of z[m] e^(-j 2 pi k m / 1024)``.
+
+Forward transform and real split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The forward frame enters as mantissas ``z[m] * 8`` (each part ``x * 8``) with exponent -3.
+After the FFT, all 1,024 bins are aligned to the frame's largest exponent ``E``:
+``Za[k] = rhe(mantissa[k], E - e[k])`` per part. The split then forms, for ``k = 0 .. 1024``
+(indices into ``Za`` taken modulo 1,024):
+
+.. code-block:: text
+
+   Fe   = Za[k] + conj(Za[-k])
+   Fo   = Za[k] - conj(Za[-k])
+   P    = cmul(Fo, W2048(k))
+   X[k] = Fe - j * P            (re = Fe.re + P.im, im = Fe.im - P.re, 21-bit)
+   E_X  = E - 1
+
+so that ``X[k] * 2^E_X`` is the 2,048-point DFT of ``x``. The split delivers bins in pair order:
+0, 1024, 1, 1023, 2, 1022, ... 511, 513, 512.
+
+Filter product
+~~~~~~~~~~~~~~
+
+For every bin the filter reads the channel set's word ``k`` (``Re H``, ``Im H``, ``1/J``). Bin 0
+is excluded: its ``H`` and ``1/J`` are taken as zero whatever the set holds. The set's exponent
+``H_EXP`` applies to ``H``. Then
+
+.. code-block:: text
+
+   XH[k]  = X[k] * H[k]                             (exact complex product)
+   Yp[k]  = rhe(XH[k], 16) per part                 (23-bit, pipeline copy, exponent E_X + H_EXP + 16)
+   Yc[k]  = rhe(XH[k], 8) per part                  (31-bit, check copy, exponent E_X + H_EXP + 8)
+
+Inverse split and inverse transform
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inverse split forms 1,024 complex values from ``Yp`` for ``k = 0 .. 1023``:
+
+.. code-block:: text
+
+   A     = Yp[k] + conj(Yp[1024-k])
+   B     = Yp[k] - conj(Yp[1024-k])
+   Q     = cmul(B, conj(W2048(k)))
+   Zi[k] = A + j * Q            (re = A.re - Q.im, im = A.im + Q.re, 26-bit)
+   exponent E_Y - 1, with E_Y = E_X + H_EXP + 16
+
+The 1,024 values ``Zi`` are normalized as one sub-block and fed to the FFT with their real and
+imaginary parts swapped. The FFT output at stream position ``p`` is, with its parts swapped
+back, proportional to ``y[2m] + j y[2m+1]`` for ``m = bitrev10(p)``, where ``y`` is the
+2,048-point inverse DFT of ``Y``. The value the coarse search uses is
+
+.. code-block:: text
+
+   yhat[2m]   = (imaginary part of the raw FFT output at m) * 2^e[m]
+   yhat[2m+1] = (real part of the raw FFT output at m)      * 2^e[m]
+
+with ``e[m]`` the exponent of that output sample. (The true ``y`` is ``yhat * 2^-10``.)
+
+Peak search and refinement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coarse peak ``nc`` is the smallest ``n`` in ``[DELAY_WIN.MIN, DELAY_WIN.MAX]`` with the
+largest ``yhat[n]``, compared as exact values. If ``MIN > MAX`` the whole range 0 to 2047 is
+searched. The filter then recomputes ``y`` at ``nc - 1``, ``nc`` and ``nc + 1`` (modulo 2,048)
+from the check copy without intermediate rounding:
+
+.. code-block:: text
+
+   w[k]  = 1 for k = 0 and k = 1024, 2 otherwise
+   S(n)  = sum over k = 0..1024 of w[k] * (Yc[k].re * Tc[(k n) mod 2048] - Yc[k].im * Ts[(k n) mod 2048])
+
+The refined index ``n*`` is the candidate with the largest ``S``, the first of
+``nc - 1, nc, nc + 1`` on ties. The record fields are
+
+.. code-block:: text
+
+   AMP   = sat(rhe(S(n*), -a), 32)   if a < 0,  sat(S(n*) * 2^a, 32) otherwise,  a = E_X + H_EXP - 11
+   DELAY = n* - 512                                                          (16-bit signed)
+
+``AMP`` is ``y[n*]`` with 8 fraction bits in the units set by the channel's ``H``.
+
+Chi-square
+~~~~~~~~~~
+
+.. code-block:: text
+
+   SUMX = sum over k = 1..1024 of w[k] * (X[k].re^2 + X[k].im^2) * invJ[k]      (exact)
+   R    = SUMX * 2^(2 E_X + J_EXP + 8) - AMP^2 * NORM_M * 2^NORM_E              (exact)
+   CHI2 = R rounded to the nearest integer (ties to even), clamped to [0, 2^32 - 1]
+
+``CHI2`` has 8 fraction bits. ``J_EXP``, ``NORM_M`` and ``NORM_E`` come from the channel set.
+
+Records
+-------
+
+Every trigger yields exactly one record: an event record if it was admitted and started, an
+overflow record if it was refused or found late at its start. Records leave in sequence order
+with no gap and no repeat. Each record is one AXI4-Stream packet of 32-bit words, with
+``m_axis_tlast_o`` on its CRC word. The CRC is CRC-32 as used by Ethernet and zlib
+(reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion) over all earlier
+words of the record, each word taken as four bytes, least significant byte first.
+
+Event record
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:28
+     - TYPE, 1 for an event
+   * - 0
+     - 27:24
+     - CLASS: 0 nuclear recoil, 1 electron recoil, 2 surface event, 3 noise or pile-up,
+       15 class not valid
+   * - 0
+     - 23:16
+     - EVENT_FLAGS: bit 0 pile-up, bit 1 raw windows follow (-R), bit 2 some channel was retried
+   * - 0
+     - 15:0
+     - LEN, the number of words of the record including the CRC (54 without raw windows)
+   * - 1
+     - 31:0
+     - SEQ
+   * - 2
+     - 31:0
+     - TIMESTAMP bits 31:0
+   * - 3
+     - 27:16
+     - FIRED, the channels counted in the coincidence
+   * - 3
+     - 15:0
+     - TIMESTAMP bits 47:32
+   * - 4
+     - 31:0
+     - T, sample index of the trigger
+   * - 5 + 4c
+     - 31:0
+     - AMP of channel c (signed)
+   * - 6 + 4c
+     - 31:0
+     - CHI2 of channel c
+   * - 7 + 4c
+     - 31:16
+     - DELAY of channel c (signed)
+   * - 7 + 4c
+     - 15:0
+     - BASELINE ``b`` of channel c, sign-extended
+   * - 8 + 4c
+     - 7:0
+     - CH_FLAGS of channel c
+   * - LEN - 1
+     - 31:0
+     - CRC
+
+Unused bits are zero. ``CH_FLAGS`` bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - no coefficients
+     - the set was not valid at the pass's issue; no pass ran
+   * - 1
+     - degraded
+     - the set was degraded (uncorrectable word or CRC mismatch) when held or during the pass
+   * - 2
+     - uncorrectable
+     - a ring word of the baseline or window had a double error
+   * - 3
+     - check failed
+     - the pass failed a datapath check twice
+   * - 4
+     - overrun
+     - the ring overwrote the window before the channel's result was final
+   * - 5
+     - saturated
+     - a window word has its saturation bit set
+   * - 6
+     - retried
+     - the pass was run a second time
+   * - 7
+     - disabled
+     - the channel was not enabled when the event arrived
+
+A channel with flag 0, 4 or 7 has AMP, CHI2 and DELAY zero. BASELINE is zero unless the
+baseline was read. In -C the CLASS is 15 until the classifier is built.
+
+Overflow record
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:28
+     - TYPE, 2 for an overflow
+   * - 0
+     - 23:16
+     - REASON: 1 refused at arrival, 2 late at start
+   * - 0
+     - 15:0
+     - LEN, 7
+   * - 1
+     - 31:0
+     - SEQ
+   * - 2
+     - 31:0
+     - TIMESTAMP bits 31:0 of the run's first trigger (of the trigger itself for reason 2)
+   * - 3
+     - 15:0
+     - TIMESTAMP bits 47:32, as word 2
+   * - 4
+     - 31:0
+     - T of the run's first trigger (of the trigger itself for reason 2)
+   * - 5
+     - 31:0
+     - RUN_INDEX, the position of this trigger in its refusal run, from 0 (0 for reason 2)
+   * - 6
+     - 31:0
+     - CRC
+
+Raw windows (-R)
+~~~~~~~~~~~~~~~~
+
+In -R an event that passes the programmable selection carries EVENT_FLAGS bit 1 and, after
+word 52, the raw windows of channels 0 to 11 in order, 1,024 words each. Word ``i`` of a
+channel holds sample ``T - 512 + 2i`` in bits 15:0 and sample ``T - 511 + 2i`` in bits 31:16,
+each sign-extended. A trailer word follows with bit ``c`` set if the raw window of channel ``c``
+was overwritten before it was read out, then the CRC. LEN is then 12,343. The selection and the
+raw payload are not built yet.
+
+Output rules
+~~~~~~~~~~~~
+
+``m_axis_tvalid_o`` stays high with stable ``m_axis_tdata_o`` and ``m_axis_tlast_o`` until a
+cycle with ``m_axis_tready_i`` high. Backpressure never drops or reorders a record. While the
+output is stalled the scheduler holds finished events, the passes stop when their buffers are
+full, and the admission prediction grows as described under Admission.
+
+Register map
+------------
+
+Registers are 32 bits, accessed at word addresses. A write needs ``pstrb_i`` all ones. Every
+access to an unmapped address, a write to a read-only register, a write with partial strobes,
+and a coefficient-store command that is not legal in the current state completes with
+``pslverr_o`` high and changes nothing. Configuration registers are triple-voted. Reserved bits
+read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C485344
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - variant
+     - 0: variant (0 -C, 1 -R). 15:8: number of channels (12)
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0: RUN, enables firings
+   * - 0x00C
+     - CH_EN
+     - RW
+     - 0xFFF
+     - 11:0: channel enable
+   * - 0x010
+     - COINC
+     - RW
+     - 0x102
+     - 3:0: WINDOW in blocks. 11:8: MULT
+   * - 0x014
+     - DELAY_WIN
+     - RW
+     - 0x07FF0000
+     - 10:0: MIN. 26:16: MAX. Window indices of the peak search
+   * - 0x018
+     - STATUS
+     - RO
+     - 0
+     - 0: ARMED. 1: QUEUE_EMPTY. 2: OUTPUT_IDLE
+   * - 0x01C
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - Sticky causes: 0 record sent, 1 overflow record sent, 2 load done, 3 load failed
+   * - 0x020
+     - IRQ_MASK
+     - RW
+     - 0
+     - Mask for IRQ_STATUS
+   * - 0x024
+     - SEQ_NEXT
+     - RO
+     - 0
+     - Sequence number the next trigger will get
+   * - 0x028
+     - EVENT_CYCLES
+     - RO
+     - 0
+     - Cycles from the first window read to the last channel result of the last finished event
+   * - 0x040 + 4c
+     - THRESH[c]
+     - RW
+     - 0x7FFFFFFF
+     - Signed threshold of channel c, compared as 256 times its value
+   * - 0x080 + 4c
+     - HOLDOFF[c]
+     - RW
+     - 16
+     - 15:0: holdoff of channel c in blocks
+   * - 0x100 + 4k
+     - FIR_TAP[k]
+     - RW
+     - 0
+     - 15:0: signed tap k, k = 0 .. 63
+   * - 0x200
+     - CNT_EVENTS
+     - RO
+     - 0
+     - Event records sent
+   * - 0x204
+     - CNT_OVERFLOW
+     - RO
+     - 0
+     - Overflow records sent
+   * - 0x208
+     - CNT_BUS_ERR
+     - RO
+     - 0
+     - ADC bus errors
+   * - 0x20C
+     - CNT_TMR
+     - RO
+     - 0
+     - Cycles with a triple-voted copy mismatch
+   * - 0x210
+     - CNT_RING_COR
+     - RO
+     - 0
+     - Ring single errors corrected
+   * - 0x214
+     - CNT_RING_UNC
+     - RO
+     - 0
+     - Ring double errors
+   * - 0x218
+     - CNT_CS_COR
+     - RO
+     - 0
+     - Coefficient words corrected
+   * - 0x21C
+     - CNT_CS_UNC
+     - RO
+     - 0
+     - Coefficient words uncorrectable
+   * - 0x220
+     - CNT_RETRY
+     - RO
+     - 0
+     - Passes re-run
+   * - 0x224
+     - CNT_CHECK_FAIL
+     - RO
+     - 0
+     - Datapath check failures
+   * - 0x300
+     - CS_CMD
+     - WO
+     - n/a
+     - 3:0: SET. 9:8: OP (1 begin, 2 commit)
+   * - 0x304
+     - CS_ADDR
+     - RW
+     - 0
+     - 10:0: word index within the loading set, incremented by every CS_WDATA_HI write
+   * - 0x308
+     - CS_WDATA_LO
+     - RW
+     - 0
+     - Payload bits 31:0 of the next word write
+   * - 0x30C
+     - CS_WDATA_HI
+     - WO
+     - n/a
+     - 18:0: payload bits 50:32. The write stores the word at CS_ADDR
+   * - 0x310
+     - CS_CRC
+     - RW
+     - 0
+     - Expected CRC-32 of the set, used by commit
+   * - 0x314
+     - CS_STATUS
+     - RO
+     - 0
+     - 0: BEGIN_PENDING. 1: COMMIT_BUSY. 2: COMMIT_FAIL. 3: LOAD_READY. 7:4: loading set
+   * - 0x318
+     - SET_VALID
+     - RO
+     - 0
+     - 12:0: set valid
+   * - 0x31C
+     - SET_LOADING
+     - RO
+     - 0
+     - 12:0: set loading
+   * - 0x320
+     - SET_DEGRADED
+     - RO
+     - 0
+     - 12:0: set degraded
+
+Counters wrap. The error log window, the -R selection registers and the classifier controls
+are added with the units that use them.
+
+Coefficient sets
+----------------
+
+The store holds 13 sets: one per channel (sets 0 to 11) and the classifier's (set 12). Each
+stored word carries a 51-bit payload. A channel set has 1,028 words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Word
+     - Payload
+   * - 0 .. 1024
+     - bin k: 16:0 ``Re H`` (signed), 33:17 ``Im H`` (signed), 50:34 ``invJ`` (unsigned)
+   * - 1025
+     - 7:0 ``H_EXP``, 15:8 ``J_EXP``, 23:16 ``NORM_E`` (each signed)
+   * - 1026
+     - 23:0 ``NORM_M`` (unsigned)
+   * - 1027
+     - 31:0 stored CRC-32, written by the commit
+
+The set's CRC-32 (the same CRC as the records) runs over the payloads of words 0 to 1026 in
+order, each payload zero-extended to 64 bits and taken as eight bytes, least significant byte
+first. The classifier set has 464 words, its CRC in word 463, and its contents are specified
+with the classifier.
+
+A set is meant to hold ``H(k) = conj(S(k)) / J(k) / norm`` for the channel's pulse template
+``S`` and noise power ``J``, scaled so that ``y`` at the true delay equals the pulse amplitude,
+with ``H(0) = 1/J(0) = 0`` because bin 0 carries the baseline error. The hardware ignores bin
+0 anyway.
+
+Load protocol
+~~~~~~~~~~~~~
+
+A load replaces one set while the others keep working.
+
+#. Write CS_CMD with OP 1 (begin) and the set. The set's valid bit clears at once and its
+   loading bit sets. While a pass or an inference holds the set, CS_STATUS.BEGIN_PENDING is 1.
+   Once the hold is released, LOAD_READY is 1.
+#. Write CS_ADDR, then for every word CS_WDATA_LO and CS_WDATA_HI. Each CS_WDATA_HI write stores
+   one word and increments CS_ADDR.
+#. Write CS_CRC with the expected CRC, then CS_CMD with OP 2 (commit). The store writes the CRC
+   word, reads the set back through the decoder, and sets the set valid if the CRC of what it
+   read equals CS_CRC. COMMIT_BUSY is 1 during the read-back. The loading bit clears at the
+   end, and COMMIT_FAIL tells the outcome. IRQ_STATUS bit 2 or 3 is set.
+
+These accesses complete with PSLVERR and change nothing:
+
+* a begin while another set is loading or while COMMIT_BUSY is 1 (a begin of the set already
+  loading restarts its load);
+* a CS_WDATA_HI write while no set is loading, while BEGIN_PENDING is 1, or with CS_ADDR at or
+  above the set's CRC word;
+* a commit while no set is loading, while BEGIN_PENDING is 1 or while COMMIT_BUSY is 1;
+* a begin or commit of a set above 12, or of set 12 in -R.
+
+Shared resources
+----------------
+
+Where two requests meet on one resource the outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Resource
+     - Outcome
+   * - Store port
+     - One access per cycle. Priority: filter reads, classifier reads, APB word writes,
+       commit read-back, scrubber. The scrubber gets a slot within 4,096 cycles whatever the
+       load. A word write and a read of the same word in one cycle cannot happen.
+   * - Set hold and begin
+     - A begin and a test-and-hold of the same set in one cycle: the begin wins and the hold
+       fails ("no coefficients"). A hold taken earlier is never broken by a begin; the begin
+       waits for its release.
+   * - Ring port
+     - The ring write of a channel has priority. A baseline or window read that meets it waits
+       one cycle; the window stream absorbs this without a gap.
+   * - Ring scrub write-back
+     - Cancelled if the writer wrote the word since the scrub read it. A window read of the
+       word before the write-back decodes the stored word and corrects it itself.
+   * - Store scrub write-back
+     - Dropped if an APB write reaches the word first. A read of a word with a pending
+       write-back decodes the stored word again.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Condition
+     - Action
+     - Record
+   * - ring single error
+     - corrected on read, scrubbed back
+     - CNT_RING_COR
+   * - ring double error in a baseline or window word
+     - counted, logged, pass runs
+     - channel flag uncorrectable
+   * - store 1- or 2-bit error
+     - corrected, written back, logged
+     - CNT_CS_COR
+   * - store 3-bit error or set CRC mismatch
+     - set degraded until reloaded, logged
+     - channel flag degraded
+   * - set not valid at pass issue
+     - no pass
+     - channel flag no coefficients
+   * - Parseval, peak or duplicate check failure
+     - pass re-run once
+     - second failure: channel flag check failed; either way flag retried
+   * - refusal at arrival
+     - no processing
+     - overflow record, reason 1
+   * - deadline missed at start
+     - no processing
+     - overflow record, reason 2
+   * - lock overrun
+     - channels without a final result, pending retries included, are not processed further
+     - channel flag overrun
+   * - raw window overwritten during a stalled -R readout
+     - readout continues
+     - trailer bit
+   * - saturated sample in a window word
+     - processed
+     - channel flag saturated
+   * - pile-up
+     - processed
+     - event flag pile-up
+   * - classifier set not valid or degraded
+     - no inference
+     - CLASS 15
+   * - triple-voted copy mismatch
+     - corrected
+     - CNT_TMR
+   * - unmapped or illegal APB access
+     - PSLVERR
+     - none
+   * - ADC bus error
+     - beat ignored or lane kept
+     - CNT_BUS_ERR
+
+Datapath checks
+---------------
+
+Every forward and inverse transform is checked by energy. For the forward transform
+
+.. code-block:: text
+
+   Ex  = sum over n of (x[n])^2                                     (exact, at the FFT input)
+   EX  = (|X[0]|^2 + |X[1024]|^2 + 2 * sum over k=1..1023 of |X[k]|^2) * 2^(2 E_X) / 2048
+   D   = 32 * 2^E_X
+   pass when |EX - Ex| <= 2 * D * sqrt(Ex) + D^2
+
+For the inverse transform, with ``Zn`` the normalized inverse input of exponent ``E_Z`` and
+``o[m]`` the raw FFT output with exponents ``e[m]``
+
+.. code-block:: text
+
+   Ein  = sum over k of |Zn[k]|^2 * 2^(2 E_Z)
+   Eout = sum over m of |o[m]|^2 * 2^(2 e[m]) / 1024
+   D    = 32 * 2^(max over m of e[m])
+   pass when |Eout - Ein| <= 2 * D * sqrt(Ein) + D^2
+
+The linear check compares ``yhat[nc]`` with ``S(nc)`` after both are scaled to ``y``, within the
+rounding bound of the inverse transform. The coarse peak search and the chi-square arithmetic
+are computed twice and compared. A failed check re-runs the pass from the ring once. These
+checks and the retry are not built yet.
+
+Throughput
+----------
+
+One pipeline serves every pass. The target is at most 40,000 cycles for a 12-channel event
+without retries, from the first window read to the last channel result (register
+EVENT_CYCLES).

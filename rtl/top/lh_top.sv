@@ -1,0 +1,327 @@
+// Linhares-PSD top level, shared by both variants.
+`include "lh_assert.svh"
+
+module lh_top
+  import lh_pkg::*;
+#(
+    parameter lh_variant_e Variant = VariantC
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                adc_valid_i,
+    input  logic [     ChW-1:0] adc_channel_i,
+    input  logic [ SampleW-1:0] adc_sample_i,
+    input  logic                adc_sat_i,
+    input  logic [     TsW-1:0] timestamp_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [        31:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [        31:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+    output logic [        31:0] m_axis_tdata_o,
+    output logic                m_axis_tvalid_o,
+    input  logic                m_axis_tready_i,
+    output logic                m_axis_tlast_o,
+    output logic                irq_o
+);
+
+  logic rst_n;
+
+  // CONFIGURATION
+  lh_cfg_t cfg;
+  logic [ThrW-1:0] thresh[NumCh];
+  logic [HoldoffW-1:0] holdoff[NumCh];
+  logic [FirTapW-1:0] fir_tap[FirTaps];
+
+  // FRONT TO RING AND SCHEDULER
+  logic smp_valid;
+  lh_sample_t smp;
+  logic [SidxW-1:0] now;
+  logic period_start;
+  logic evt_valid;
+  lh_event_t evt;
+  logic mark_valid;
+  lh_mark_t mark;
+  logic armed;
+  logic [ChW-1:0] bus_err;  // errors to count this cycle
+
+  // PASSES
+  logic pass_valid;
+  logic pass_ready;
+  lh_pass_cmd_t pass;
+  logic stat_valid;
+  lh_pass_stat_t stat;
+  logic lock_valid;
+  logic [SidxW-1:0] lock_sidx;
+  logic overrun;
+  logic ring_cor;
+  logic ring_unc;
+
+  // TRANSFORM AND FILTER
+  logic win_valid;
+  logic win_ready;
+  lh_win_beat_t win;
+  logic xbin_valid;
+  logic xbin_ready;
+  lh_xbin_t xbin;
+  logic ybin_valid;
+  logic ybin_ready;
+  lh_ybin_t ybin;
+  logic ysmp_valid;
+  lh_ysmp_t ysmp;
+  logic res_valid;
+  lh_of_result_t res;
+
+  // COEFFICIENT STORE
+  logic cs_rd_req;
+  lh_cs_addr_t cs_rd_addr;
+  logic cs_rd_gnt;
+  logic cs_rd_valid;
+  logic [PayloadW-1:0] cs_rd_data;
+  logic cs_rd_err;
+  logic hold_req;
+  logic [SetIdW-1:0] hold_set;
+  logic hold_done;
+  logic hold_ok;
+  logic release_req;
+  logic [SetIdW-1:0] release_set;
+  logic cs_cmd_valid;
+  lh_cs_cmd_t cs_cmd;
+  logic cs_wr_valid;
+  logic cs_wr_ready;
+  lh_cs_wr_t cs_wr;
+  lh_cs_status_t cs_status;
+  logic cs_load_done;
+  logic cs_load_fail;
+  logic cs_cor;
+  logic cs_unc;
+
+  // RECORDS
+  logic rec_valid;
+  logic rec_ready;
+  lh_rec_hdr_t rec_hdr;
+  lh_ch_result_t rec_ch[NumCh];
+  logic [SeqW-1:0] seq_next;
+  logic queue_empty;
+  logic [31:0] event_cycles;
+
+  // RESET
+  lh_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // UNITS
+  lh_front u_front (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .adc_valid_i(adc_valid_i),
+      .adc_channel_i(adc_channel_i),
+      .adc_sample_i(adc_sample_i),
+      .adc_sat_i(adc_sat_i),
+      .timestamp_i(timestamp_i),
+      .cfg_i(cfg),
+      .thresh_i(thresh),
+      .holdoff_i(holdoff),
+      .fir_tap_i(fir_tap),
+      .smp_valid_o(smp_valid),
+      .smp_o(smp),
+      .now_o(now),
+      .period_start_o(period_start),
+      .evt_valid_o(evt_valid),
+      .evt_o(evt),
+      .mark_valid_o(mark_valid),
+      .mark_o(mark),
+      .armed_o(armed),
+      .bus_err_o(bus_err)
+  );
+
+  lh_ring u_ring (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .smp_valid_i(smp_valid),
+      .smp_i(smp),
+      .now_i(now),
+      .pass_valid_i(pass_valid),
+      .pass_ready_o(pass_ready),
+      .pass_i(pass),
+      .win_valid_o(win_valid),
+      .win_ready_i(win_ready),
+      .win_o(win),
+      .stat_valid_o(stat_valid),
+      .stat_o(stat),
+      .lock_valid_i(lock_valid),
+      .lock_sidx_i(lock_sidx),
+      .overrun_o(overrun),
+      .cor_o(ring_cor),
+      .unc_o(ring_unc)
+  );
+
+  lh_sched u_sched (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .now_i(now),
+      .period_start_i(period_start),
+      .ch_en_i(cfg.ch_en),
+      .evt_valid_i(evt_valid),
+      .evt_i(evt),
+      .mark_valid_i(mark_valid),
+      .mark_i(mark),
+      .pass_valid_o(pass_valid),
+      .pass_ready_i(pass_ready),
+      .pass_o(pass),
+      .stat_valid_i(stat_valid),
+      .stat_i(stat),
+      .res_valid_i(res_valid),
+      .res_i(res),
+      .hold_req_o(hold_req),
+      .hold_set_o(hold_set),
+      .hold_done_i(hold_done),
+      .hold_ok_i(hold_ok),
+      .release_o(release_req),
+      .release_set_o(release_set),
+      .degraded_i(cs_status.degraded),
+      .lock_valid_o(lock_valid),
+      .lock_sidx_o(lock_sidx),
+      .overrun_i(overrun),
+      .rec_valid_o(rec_valid),
+      .rec_ready_i(rec_ready),
+      .rec_hdr_o(rec_hdr),
+      .rec_ch_o(rec_ch),
+      .seq_next_o(seq_next),
+      .queue_empty_o(queue_empty),
+      .event_cycles_o(event_cycles)
+  );
+
+  lh_fft u_fft (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .win_valid_i(win_valid),
+      .win_ready_o(win_ready),
+      .win_i(win),
+      .xbin_valid_o(xbin_valid),
+      .xbin_ready_i(xbin_ready),
+      .xbin_o(xbin),
+      .ybin_valid_i(ybin_valid),
+      .ybin_ready_o(ybin_ready),
+      .ybin_i(ybin),
+      .ysmp_valid_o(ysmp_valid),
+      .ysmp_o(ysmp)
+  );
+
+  lh_of u_of (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .pass_valid_i(pass_valid && pass_ready),
+      .pass_i(pass),
+      .delay_min_i(cfg.delay_min),
+      .delay_max_i(cfg.delay_max),
+      .xbin_valid_i(xbin_valid),
+      .xbin_ready_o(xbin_ready),
+      .xbin_i(xbin),
+      .ybin_valid_o(ybin_valid),
+      .ybin_ready_i(ybin_ready),
+      .ybin_o(ybin),
+      .ysmp_valid_i(ysmp_valid),
+      .ysmp_i(ysmp),
+      .cs_req_o(cs_rd_req),
+      .cs_addr_o(cs_rd_addr),
+      .cs_gnt_i(cs_rd_gnt),
+      .cs_rvalid_i(cs_rd_valid),
+      .cs_rdata_i(cs_rd_data),
+      .cs_rerr_i(cs_rd_err),
+      .res_valid_o(res_valid),
+      .res_o(res)
+  );
+
+  lh_cstore #(
+      .Variant(Variant)
+  ) u_cstore (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .rd_req_i(cs_rd_req),
+      .rd_addr_i(cs_rd_addr),
+      .rd_gnt_o(cs_rd_gnt),
+      .rd_valid_o(cs_rd_valid),
+      .rd_data_o(cs_rd_data),
+      .rd_err_o(cs_rd_err),
+      .cls_req_i(1'b0),
+      .cls_addr_i('0),
+      .cls_gnt_o(),
+      .cls_valid_o(),
+      .cls_data_o(),
+      .cls_err_o(),
+      .hold_req_i(hold_req),
+      .hold_set_i(hold_set),
+      .hold_done_o(hold_done),
+      .hold_ok_o(hold_ok),
+      .release_i(release_req),
+      .release_set_i(release_set),
+      .cmd_valid_i(cs_cmd_valid),
+      .cmd_i(cs_cmd),
+      .wr_valid_i(cs_wr_valid),
+      .wr_ready_o(cs_wr_ready),
+      .wr_i(cs_wr),
+      .status_o(cs_status),
+      .load_done_o(cs_load_done),
+      .load_fail_o(cs_load_fail),
+      .cor_o(cs_cor),
+      .unc_o(cs_unc)
+  );
+
+  lh_out #(
+      .Variant(Variant)
+  ) u_out (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .paddr_i(paddr_i),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .m_axis_tdata_o(m_axis_tdata_o),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tlast_o(m_axis_tlast_o),
+      .irq_o(irq_o),
+      .cfg_o(cfg),
+      .thresh_o(thresh),
+      .holdoff_o(holdoff),
+      .fir_tap_o(fir_tap),
+      .rec_valid_i(rec_valid),
+      .rec_ready_o(rec_ready),
+      .rec_hdr_i(rec_hdr),
+      .rec_ch_i(rec_ch),
+      .cs_cmd_valid_o(cs_cmd_valid),
+      .cs_cmd_o(cs_cmd),
+      .cs_wr_valid_o(cs_wr_valid),
+      .cs_wr_ready_i(cs_wr_ready),
+      .cs_wr_o(cs_wr),
+      .cs_status_i(cs_status),
+      .cs_load_done_i(cs_load_done),
+      .cs_load_fail_i(cs_load_fail),
+      .armed_i(armed),
+      .queue_empty_i(queue_empty),
+      .seq_next_i(seq_next),
+      .event_cycles_i(event_cycles),
+      .bus_err_i(bus_err),
+      .ring_cor_i(ring_cor),
+      .ring_unc_i(ring_unc),
+      .cs_cor_i(cs_cor),
+      .cs_unc_i(cs_unc),
+      .retry_i(1'b0),
+      .check_fail_i(1'b0)
+  );
+
+endmodule
