@@ -2,27 +2,53 @@ SHELL := /bin/bash
 BUILD ?= build
 VERILATOR ?= verilator
 PYTHON ?= python3
-export TMPDIR ?= /tmp
+export TMPDIR := /tmp
 
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 -CFLAGS -O2
 UNITS := front ring sched fft of cstore out
+VARIANTS := c r
 
 unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) $(wildcard rtl/$(1)/*.sv)
 
-.PHONY: all lint test elab accept units $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS))
 all: lint test elab
 
-# UNIT TESTS
+# LINT
+lint:
+	@for v in $(VARIANTS); do \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt \
+	    -f rtl/lh_psd_$$v.f --top-module lh_psd_$$v || exit 1; \
+	  slang -q -f rtl/lh_psd_$$v.f --top lh_psd_$$v || exit 1; \
+	  echo "lint $$v: Verilator -Wall and slang clean"; \
+	done
+
+# ELABORATION
+elab:
+	@for v in $(VARIANTS); do BUILD=$(BUILD) syn/elab.sh $$v || exit 1; done
+
+# TESTS
+test: test-units test-model test-top
+
+test-units:
+	@BUILD=$(BUILD) dv/tests/run_units.sh $(UNITS)
+
+test-model:
+	$(PYTHON) dv/model/test_model.py
+
+accept: accept-top
+
 # A unit test is dv/unit/NAME/tb_NAME.sv. An optional prep.py writes its inputs into the build
 # folder first, and an optional check.py reads what the simulation wrote there.
 $(addprefix unit-,$(UNITS)): unit-%:
 	@mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(VFLAGS) -Irtl/include --top-module tb_$* -Mdir $(BUILD)/unit_$*/obj \
+	@$(VERILATOR) $(VFLAGS) -Irtl/include --top-module tb_$* -Mdir $(BUILD)/unit_$*/obj \
 	  $(call unit_sources,$*) $(wildcard dv/unit/$*/*.sv) -o ../sim > $(BUILD)/unit_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit_$*/build.log; exit 1; }
 	@if [ -f dv/unit/$*/prep.py ]; then $(PYTHON) dv/unit/$*/prep.py $(BUILD)/unit_$*; fi
-	cd $(BUILD)/unit_$* && ./sim +verilator+rand+reset+2 +verilator+seed+$(if $(SEED),$(SEED),1) > sim.log 2>&1 \
+	@cd $(BUILD)/unit_$* && ./sim +verilator+rand+reset+2 +verilator+seed+$(if $(SEED),$(SEED),1) > sim.log 2>&1 \
 	  || { tail -40 sim.log; exit 1; }
 	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py $(BUILD)/unit_$*; fi
 	@tail -3 $(BUILD)/unit_$*/sim.log
+
+-include dv/tests/top.mk

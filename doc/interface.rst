@@ -921,8 +921,11 @@ For the inverse transform, with ``Zn`` the normalized inverse input of exponent 
    pass when |Eout - Ein| <= 2 * D * sqrt(Ein) + D^2
 
 The linear check compares ``yhat[nc]`` with ``S(nc)`` after both are scaled to ``y``, within the
-rounding bound of the inverse transform. The coarse peak search and the chi-square arithmetic
-are computed twice and compared. A failed check re-runs the pass from the ring once. These
+rounding bound of the inverse transform. The coarse peak search, the recomputation of the two
+neighbours, the chi-square arithmetic, and the baseline register with its subtraction are
+computed twice from separately registered operands and compared. The classifier reports
+CLASS 15 when its set is degraded, including when the error is found during that event's own
+inference. A failed check re-runs the pass from the ring once. These
 checks and the retry are not built yet.
 
 Throughput

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan, and each fault below was shown with a worked case. A second review of the plan and the
+requirements added the cases R1 to R5. The table keeps the failing case, its severity, the fix
+and the test or run that covers it. A covering test marked "not built" is in the test plan but
+does not run yet, and the README's known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 29 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - An event keeps its queue entry for about 3.6 ms because it waits for its own window.
+       With 8 entries at Poisson 500/s about 5 in 10,000 events are lost.
+     - serious
+     - 16 entries, refusal runs stored as a count, the predictor charges the design's own
+       worst-case pass times.
+     - top test ``burst_500``, both variants
+   * - DR2
+     - A pass checks its set at issue, but reads its first coefficient about 2,400 cycles
+       later. A reload begun in between rewrites the low bins under it.
+     - serious
+     - The pass takes its set with one test-and-hold at issue and holds it until its result is
+       final. A begin waits for the hold.
+     - top test ``dr2_reload_hold``, unit test of lh_cstore (hold and begin in one cycle)
+   * - DR3
+     - Right after reset the scrubber can read ahead of a reload, match the old CRC and
+       validate a set that is still loading. A walk that spans a commit degrades a good set.
+     - serious
+     - A load generation per set, bumped by begin and commit. The scrubber drops its verdict
+       when the generation moved or the set is loading.
+     - not built (scrubber)
+   * - DR4
+     - After a mid-run reset the ring still holds valid words from before it, and a trigger at
+       sample 200 splices them into its window. The stale FIR history can fire.
+     - serious
+     - Triggers are armed from block 64, once 512 fresh samples of every channel are written.
+       The ring scrub covers only words written since reset.
+     - top test ``dr4_reset_midrun``, unit test of lh_front (arming)
+   * - DR5
+     - In -R with a slow sink, refusing arrivals during backpressure loses half the triggers.
+       A long stall lets the writer overwrite raw windows that then leave unflagged.
+     - serious
+     - Backpressure refuses nothing by itself because the prediction grows with the stall. The
+       lock is kept until the raw readout ends, and a trailer word reports raw overruns.
+     - not built (-R payload)
+   * - DR6
+     - Charging each -R readout to the queue tail refuses about 1.2e-3 of events at 500/s.
+     - serious
+     - Only transform time is charged to the tail. Each event's own readout is checked
+       against its deadline.
+     - not built (-R payload)
+   * - DR7
+     - An upset orthogonal to the signal in Y moves the amplitude by 0.2 to 0.4% but the
+       energy by only 1e-5, so energy checks miss 10 to 20% of such upsets.
+     - serious
+     - A wider copy of Y in parity-protected check buffers, a one-point inverse DFT at the
+       coarse peak compared with the pipeline, and an energy check across the inverse.
+     - not built (datapath checks); the check copy and the refinement run in every pass
+   * - DR8
+     - With a baseline of -6,000 LSB, bin 0 sets every block exponent and the amplitude error
+       grows to 1.4% rms.
+     - serious
+     - The integer mean of the 512 pre-trigger samples is subtracted before the transform.
+     - top test ``physics`` with baselines of -6,000, 0 and +2,000 LSB
+   * - DR9
+     - For slow pulses neighbouring samples at the peak differ by about A/6,250, so an 18-bit
+       coarse search picks the wrong sample on about 2% of events.
+     - serious
+     - Delay and amplitude come from exact one-point DFTs at the coarse peak and its two
+       neighbours.
+     - top test ``physics`` with slow pulses
+   * - DR10
+     - Linear INT8 feature codes leave low-energy amplitudes with one or two codes, so the
+       network agrees with the floating-point one on fewer than 98% of events.
+     - serious
+     - A per-input code, affine or logarithmic, and a floating-point network trained on the
+       same codes.
+     - not built (classifier)
+   * - DR11
+     - Two check failures near the deadline: the overrun flags only channels not yet read, so
+       a pending retry reads an overwritten window and leaves unflagged.
+     - minor
+     - An overrun flags every channel without a final result, pending retries included.
+     - unit test of lh_sched (overrun); the retry is not built
+   * - DR12
+     - With a two-flop reset synchronizer a zero-wait APB write or an ADC beat in the first
+       cycle after ``rst_ni`` rises is lost.
+     - minor
+     - Reset ends at the synchronizer output, two cycles after ``rst_ni`` rises.
+       ``pready_o`` stays low and beats are ignored until then.
+     - top test ``dr12_first_cycle``
+   * - DR13
+     - A 2,048-cycle rhythm does not fit one reorder buffer, because the split still reads a
+       bin when the next forward frame writes it.
+     - minor
+     - A rhythm of about 2,300 to 2,450 cycles per channel, the split's completion releasing
+       the reorder buffer. The 40,000-cycle target stands.
+     - top test ``cycles`` (EVENT_CYCLES of a 12-channel event)
+   * - R1
+     - Synthesis merges the three copies of a voted register, which load the same value on
+       the same clock, and the voter becomes a wire. Duplicated checkers can vanish alike.
+     - serious
+     - Each copy is its own instance of a module kept through synthesis, and its flop carries
+       a keep attribute.
+     - netlist test with a forced copy, not built
+   * - R2
+     - The trigger sample comes after the pulse onset, so the pre-trigger mean contains part
+       of the pulse and shifts the amplitude through bin 0 by several percent.
+     - serious
+     - Bin 0 is excluded from the product and the chi-square. Sets are generated with
+       ``H(0) = 1/J(0) = 0`` and normalized over bins 1 to 1024, and the physics reference
+       filters the raw window with the same bins.
+     - top test ``physics``
+   * - R3
+     - An upset in a neighbour's refinement accumulator or in the baseline register moves
+       the amplitude while every listed check agrees.
+     - serious
+     - The neighbour recomputation and the baseline register with its subtraction are
+       duplicated and compared. A mismatch fails the pass's check.
+     - not built (datapath checks)
+   * - R4
+     - With one channel enabled and a trigger every 90 samples the deadline admits every
+       event, and the 17th arrives while all 16 entries are busy.
+     - serious
+     - Admission also needs a free entry. A refusal is added to the run of the last entry.
+     - unit test of lh_sched (queue full)
+   * - R5
+     - A 3-bit error in a classifier weight word degrades the set, but the class is still
+       computed from it and carries no flag.
+     - serious
+     - The class is "not valid" whenever the classifier set is degraded, including when the
+       error is found during that event's own inference.
+     - not built (classifier)

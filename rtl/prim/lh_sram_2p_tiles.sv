@@ -1,0 +1,194 @@
+// Two-port RAM built from IHP SG13G2 two-port SRAM macros, used in synthesis only.
+module lh_sram_2p_tiles #(
+    parameter  int unsigned Depth = 1024,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o
+);
+
+  // TILE GEOMETRY
+  localparam int unsigned MacroW = 32;
+  localparam int unsigned MacroDepth = (Depth > 512) ? 1024 : (Depth > 256) ? 512 :
+                                       (Depth > 64) ? 256 : 64;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Cols = (Width + MacroW - 1) / MacroW;
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned PadW = Cols * MacroW;
+
+  logic [PadW-1:0] wr_data_pad;
+  logic [PadW-1:0] rd_data_row[Rows];
+  logic [RowW-1:0] wr_row;
+  logic [RowW-1:0] rd_row;
+  logic [RowW-1:0] rd_row_q;
+  logic [MacroAddrW-1:0] wr_macro_addr;
+  logic [MacroAddrW-1:0] rd_macro_addr;
+
+  assign wr_data_pad   = PadW'(wr_data_i);
+  assign wr_macro_addr = MacroAddrW'(wr_addr_i);
+  assign rd_macro_addr = MacroAddrW'(rd_addr_i);
+
+  if (Rows > 1) begin : g_rows
+    assign wr_row = RowW'(wr_addr_i >> MacroAddrW);
+    assign rd_row = RowW'(rd_addr_i >> MacroAddrW);
+  end else begin : g_one_row
+    assign wr_row = '0;
+    assign rd_row = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) rd_row_q <= rd_row;
+  end
+
+  // MACROS
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      logic wr_enable;
+      logic rd_enable;
+      assign wr_enable = wr_en_i && (wr_row == RowW'(r));
+      assign rd_enable = rd_en_i && (rd_row == RowW'(r));
+
+      if (MacroDepth == 1024) begin : g_1024
+        RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
+            .A_CLK(clk_i),
+            .A_MEN(wr_enable),
+            .A_WEN(1'b1),
+            .A_REN(1'b0),
+            .A_ADDR(wr_macro_addr),
+            .A_DIN(wr_data_pad[c*MacroW+:MacroW]),
+            .A_DLY(1'b1),
+            .A_DOUT(),
+            .A_BM('1),
+            .A_BIST_CLK(1'b0),
+            .A_BIST_EN(1'b0),
+            .A_BIST_MEN(1'b0),
+            .A_BIST_WEN(1'b0),
+            .A_BIST_REN(1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN('0),
+            .A_BIST_BM('0),
+            .B_CLK(clk_i),
+            .B_MEN(rd_enable),
+            .B_WEN(1'b0),
+            .B_REN(1'b1),
+            .B_ADDR(rd_macro_addr),
+            .B_DIN('0),
+            .B_DLY(1'b1),
+            .B_DOUT(rd_data_row[r][c*MacroW+:MacroW]),
+            .B_BIST_CLK(1'b0),
+            .B_BIST_EN(1'b0),
+            .B_BIST_MEN(1'b0),
+            .B_BIST_WEN(1'b0),
+            .B_BIST_REN(1'b0),
+            .B_BIST_ADDR('0),
+            .B_BIST_DIN('0),
+            .B_BIST_BM('0),
+            .B_BM('0)
+        );
+      end else if (MacroDepth == 512) begin : g_512
+        RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
+            .A_CLK(clk_i),
+            .A_MEN(wr_enable),
+            .A_WEN(1'b1),
+            .A_REN(1'b0),
+            .A_ADDR(wr_macro_addr),
+            .A_DIN(wr_data_pad[c*MacroW+:MacroW]),
+            .A_DLY(1'b1),
+            .A_DOUT(),
+            .A_BM('1),
+            .A_BIST_CLK(1'b0),
+            .A_BIST_EN(1'b0),
+            .A_BIST_MEN(1'b0),
+            .A_BIST_WEN(1'b0),
+            .A_BIST_REN(1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN('0),
+            .A_BIST_BM('0),
+            .B_CLK(clk_i),
+            .B_MEN(rd_enable),
+            .B_WEN(1'b0),
+            .B_REN(1'b1),
+            .B_ADDR(rd_macro_addr),
+            .B_DIN('0),
+            .B_DLY(1'b1),
+            .B_DOUT(rd_data_row[r][c*MacroW+:MacroW]),
+            .B_BIST_CLK(1'b0),
+            .B_BIST_EN(1'b0),
+            .B_BIST_MEN(1'b0),
+            .B_BIST_WEN(1'b0),
+            .B_BIST_REN(1'b0),
+            .B_BIST_ADDR('0),
+            .B_BIST_DIN('0),
+            .B_BIST_BM('0),
+            .B_BM('0)
+        );
+      end else if (MacroDepth == 256) begin : g_256
+        RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
+            .A_CLK(clk_i),
+            .A_MEN(wr_enable),
+            .A_WEN(1'b1),
+            .A_REN(1'b0),
+            .A_ADDR(wr_macro_addr),
+            .A_DIN(wr_data_pad[c*MacroW+:MacroW]),
+            .A_DLY(1'b1),
+            .A_DOUT(),
+            .A_BM('1),
+            .A_BIST_CLK(1'b0),
+            .A_BIST_EN(1'b0),
+            .A_BIST_MEN(1'b0),
+            .A_BIST_WEN(1'b0),
+            .A_BIST_REN(1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN('0),
+            .A_BIST_BM('0),
+            .B_CLK(clk_i),
+            .B_MEN(rd_enable),
+            .B_WEN(1'b0),
+            .B_REN(1'b1),
+            .B_ADDR(rd_macro_addr),
+            .B_DIN('0),
+            .B_DLY(1'b1),
+            .B_DOUT(rd_data_row[r][c*MacroW+:MacroW]),
+            .B_BIST_CLK(1'b0),
+            .B_BIST_EN(1'b0),
+            .B_BIST_MEN(1'b0),
+            .B_BIST_WEN(1'b0),
+            .B_BIST_REN(1'b0),
+            .B_BIST_ADDR('0),
+            .B_BIST_DIN('0),
+            .B_BIST_BM('0),
+            .B_BM('0)
+        );
+      end else begin : g_64
+        RM_IHPSG13_2P_64x32_c2 u_macro (
+            .A_CLK (clk_i),
+            .A_MEN (wr_enable),
+            .A_WEN (1'b1),
+            .A_REN (1'b0),
+            .A_ADDR(wr_macro_addr),
+            .A_DIN (wr_data_pad[c*MacroW+:MacroW]),
+            .A_DLY (1'b1),
+            .A_DOUT(),
+            .B_CLK (clk_i),
+            .B_MEN (rd_enable),
+            .B_WEN (1'b0),
+            .B_REN (1'b1),
+            .B_ADDR(rd_macro_addr),
+            .B_DIN ('0),
+            .B_DLY (1'b1),
+            .B_DOUT(rd_data_row[r][c*MacroW+:MacroW])
+        );
+      end
+    end
+  end
+
+  assign rd_data_o = Width'(rd_data_row[rd_row_q]);
+
+endmodule
