@@ -9,7 +9,8 @@ VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 UNITS := front ring sched fft of cstore out
 VARIANTS := c r
 
-unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) $(wildcard rtl/$(1)/*.sv)
+unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) $(wildcard rtl/$(1)/*_pkg.sv) \
+               $(filter-out %_pkg.sv,$(wildcard rtl/$(1)/*.sv))
 
 .PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS))
 all: lint test elab

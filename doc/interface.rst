@@ -143,7 +143,9 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
   the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``.
 * A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
   Its decimator sum adds nothing for that period and its ring lane keeps the value it held (the
-  sample of that channel four periods earlier, or zero after reset).
+  sample of that channel four periods earlier, or zero after reset). If the missing beat is the
+  one of lane 3, the ring word is not written at all and keeps the word of 4,096 samples
+  earlier.
 
 Trigger
 -------

@@ -1,0 +1,88 @@
+Ring buffers
+============
+
+``lh_ring`` keeps 4,096 samples of every channel and reads them back for the passes. Each
+channel has its own ``lh_ring_bank``, one ``lh_ram_1p`` of 1,024 words of 64 bits. The packer
+``lh_ring_pack`` writes the banks, ``lh_ring_pre`` reads the baseline words of a pass, and
+``lh_ring_win`` streams its window. ``lh_ring_enc`` and ``lh_ring_dec`` build and check the code.
+
+Writes
+------
+
+The packer holds lanes 0 to 2 and a saturation bit per channel. A beat of sample ``s`` loads
+lane ``s mod 4``. The lane-3 beat goes straight into the word, which is encoded and written to
+word ``(s >> 2) mod 1024`` in the cycle of ``smp_valid_i``, ahead of any read. The saturation bit
+restarts on lane 0 and clears after the write. A missing lane keeps its old value, but a missing
+lane 3 means the word is not written at all.
+
+``overrun_o`` is high in the cycle after a write when, in the write cycle, ``lock_valid_i`` was
+high and ``s - lock_sidx_i`` (mod 2^32, signed) was at least 4,096, with ``s`` the sample index
+of the lane-3 beat.
+
+Code
+----
+
+The data word holds lane ``l`` in bits ``14l+13:14l`` and the saturation bit in bit 56. The code
+word is a Hamming code by position:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Code bits
+     - Contents
+   * - 0
+     - overall parity, making the 64 bits even
+   * - 1, 2, 4, 8, 16, 32
+     - check bit ``k`` at bit ``2^k``, the XOR of the data bits whose position has bit ``k`` set
+   * - all others, 3 to 63
+     - data bits 0 to 56 in increasing order (data bit 0 at 3, bit 4 at 9, bit 56 at 63)
+
+The syndrome is the XOR of the positions of all set bits from 1 to 63. Odd parity is a single
+error at the syndrome's position (bit 0 if the syndrome is zero), which is corrected and pulses
+``cor_o``. Even parity with a nonzero syndrome is a double error, which pulses ``unc_o`` and
+passes the stored data bits unchanged. Every read counts, so a bad baseline word pulses twice,
+and pulses of the two readers in one cycle are queued in a counter.
+
+Passes
+------
+
+A command is accepted while the pre-reader is idle. The pre-reader reads the 128 words from
+``T/4 - 128`` and shifts the sum of their 512 samples right by 9. The window reader takes the
+result once it has issued the last read of the previous pass. Assertions check with ``now_i``
+that a command arrives in periods ``T + 1536`` to ``T + 3583``, while its window is complete and
+intact.
+
+The window reader issues the 512 reads from the same word, modulo 1,024, as long as its 8-word
+prefetch FIFO has room for every read in flight. Read, decode and baseline subtraction are
+three registered stages. A frame is offered once two of its words are buffered, and each word
+gives two beats (lanes 0 and 1, then 2 and 3). ``stat_valid_o`` pulses when the last window
+word is decoded, before its last beat. The baseline words are the first 128 window words, so
+``uncorr`` is taken from the window read alone.
+
+Each bank grants one access per cycle in this order: the write, the window reader, the
+pre-reader. A scrub reader will join as the lowest priority. A write holds a window read for
+one cycle, at most once in four sample periods, while the stream needs a word every second
+cycle, so an offered frame never stalls. The pre-read of the next pass overlaps the stream, on
+the same channel in the cycles the window reader leaves free.
+
+Reset clears the packer, both readers, the FIFO and the pulse counters, and leaves the RAMs.
+
+Results
+-------
+
+``make unit-ring`` runs 128,000 cycles with sample periods of 13 to 20 cycles, so writes meet
+reads far more often than at 128 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measurement
+     - Cycles
+   * - Pass accepted to first beat offered, readers idle
+     - 141
+   * - Last beat of a frame to the next frame offered, pass already accepted
+     - 1
+   * - First to last beat of a frame
+     - 1,023

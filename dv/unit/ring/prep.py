@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+NUM_CH = 12
+MASK32 = (1 << 32) - 1
+S0 = (1 << 32) - 4998  # first sample index, lane 2 of its word
+T1 = (S0 + 510) & MASK32  # first window starts at the partly written word of S0
+PERIODS = 7760
+
+rng = np.random.default_rng(20260)
+
+
+def word_of(s):
+    return (s >> 2) & 1023
+
+
+def period_of(s):
+    return (s - S0) & MASK32
+
+
+# SAMPLES
+def channel_samples():
+    n = PERIODS
+    out = np.zeros((NUM_CH, n), dtype=np.int64)
+    out[0] = rng.integers(-8192, 8192, n)
+    out[1] = -6000 + rng.integers(-200, 201, n)
+    out[2] = 2000 + rng.integers(-50, 51, n)
+    out[3] = np.clip(-8192 + rng.integers(0, 4, n), -8192, 8191)
+    out[4] = np.clip(8191 - rng.integers(0, 4, n), -8192, 8191)
+    for c in range(5, NUM_CH):
+        walk = np.cumsum(rng.integers(-20, 21, n))
+        out[c] = np.clip(rng.integers(-3000, 3000) + walk, -8192, 8191)
+    # pulses
+    k = np.arange(500)
+    shape = (3000 * (np.exp(-k / 80.0) - np.exp(-k / 8.0))).astype(np.int64)
+    for c in (2, 5, 8):
+        for start in rng.integers(0, n - 600, 12):
+            out[c, start:start + 500] = np.clip(out[c, start:start + 500] + shape, -8192, 8191)
+    return out
+
+
+def channel_sat():
+    sat = rng.random((NUM_CH, PERIODS)) < 1e-4
+    for c in (2, 3, 4, 9, 10):
+        sat[c, :] = False
+    sat[9, period_of(T1 + 1536)] = True  # just after the window
+    sat[10, period_of(T1 + 777)] = True
+    sat[5, period_of(T1 - 510)] = True  # first window word
+    sat[2, period_of(8 - 515)] = True  # lanes 1 and 3 of the word before the window of T = 8
+    sat[2, period_of(8 - 513)] = True
+    sat[3, period_of(16 - 515)] = True  # word before the window of T = 16, its lane 3 is missing
+    sat[3, period_of(16 + 1536)] = True
+    sat[4, period_of(8 + 1535)] = True  # last window word
+    return sat
+
+
+def main():
+    out_dir = Path(sys.argv[1])
+    out_dir.mkdir(parents=True, exist_ok=True)
+    samples = channel_samples()
+    sat = channel_sat()
+
+    # Lanes 0 to 2 may go missing. Lane 3 goes missing once, outside every window, because the
+    # word is then not written at all.
+    missing = rng.random((NUM_CH, PERIODS)) < 0.004
+    lane3 = (((S0 + np.arange(PERIODS)) & 3) == 3)
+    missing[:, lane3] = False
+    missing[3, period_of(16 - 513)] = True
+    missing[2, period_of(8 - 512)] = True  # lane 0 after a saturated lane 3
+
+    # PERIOD SCHEDULE
+    reset_period = 7452  # between lanes 1 and 2 of a word
+    cycles = []  # rows: rst_n, valid, ch, sidx, sample, sat
+    period_cycle = []
+    for r in range(PERIODS):
+        if r == reset_period:
+            reset_cycle = len(cycles) + 2
+            # the channel-0 beat of this period lands in the first cycle after reset
+            cycles += [[1, 0, 0, 0, 0, 0]] * 2 + [[0, 0, 0, 0, 0, 0]] * 3
+        length = int(rng.integers(13, 21))
+        offsets = np.sort(rng.choice(np.arange(1, length), NUM_CH - 1, replace=False))
+        order = rng.permutation(np.arange(1, NUM_CH))
+        slot = {0: 0}
+        for ch, off in zip(order, offsets):
+            slot[int(off)] = int(ch)
+        period_cycle.append(len(cycles))
+        sidx = (S0 + r) & MASK32
+        for k in range(length):
+            if k in slot and not missing[slot[k], r]:
+                ch = slot[k]
+                cycles.append([1, 1, ch, sidx, int(samples[ch, r]) & 0x3FFF, int(sat[ch, r])])
+            else:
+                cycles.append([1, 0, 0, 0, 0, 0])
+    cycles += [[1, 0, 0, 0, 0, 0]] * 800
+    n_cyc = len(cycles)
+
+    # LOCK
+    lock = np.zeros((n_cyc, 2), dtype=np.int64)
+    cyc = 0
+    cur = S0
+    while cyc < n_cyc:
+        seg = int(rng.integers(80, 300))
+        for i in range(cyc, min(cyc + seg, n_cyc)):
+            if cycles[i][1]:
+                cur = cycles[i][3]
+                break
+        kind = rng.integers(0, 6)
+        if kind == 0:
+            diff = int(rng.integers(4086, 4106))
+        elif kind == 1:
+            diff = int(rng.choice([(1 << 31) - 1, 1 << 31, (1 << 31) + 1, (1 << 31) - 3]))
+        elif kind == 2:
+            diff = int(rng.integers(0, 1 << 32))
+        elif kind == 3:
+            diff = int(rng.integers(-4000, 4000))
+        else:
+            diff = int(rng.integers(3000, 6000))
+        valid = int(rng.random() < 0.75)
+        lock[cyc:cyc + seg, 0] = valid
+        lock[cyc:cyc + seg, 1] = (cur - diff) & MASK32
+        cyc += seg
+
+    with open(out_dir / "stim.txt", "w") as f:
+        for i, row in enumerate(cycles):
+            f.write("%x %x %x %08x %04x %x %x %08x\n" % (*row, lock[i, 0], lock[i, 1]))
+
+    # PASSES
+    # batch 1: one event on all channels around the ring wrap, then the last channel again
+    # batch 2: windows across sidx zero, same channel back to back
+    # batch 3: a pass cut by reset, two passes from the first cycle after reset, and one over
+    # the samples around the reset
+    passes = []
+    c1 = period_cycle[2200]
+    for ch in range(NUM_CH):
+        passes.append((c1, ch, T1))
+    passes.append((c1, 11, (T1 + 64) & MASK32))
+    c2 = period_cycle[6700]
+    for ch, t in ((1, 8), (1, 72), (2, 8), (0, 8), (3, 16), (4, 8), (5, 96), (5, 160)):
+        passes.append((c2, ch, t))
+    c3 = period_cycle[7400]
+    passes.append((c3, 6, 8))
+    passes.append((reset_cycle + 3, 7, 8))  # first cycle after reset
+    passes.append((reset_cycle + 3, 8, 16))
+    passes.append((period_cycle[7700], 9, 1160))  # window holds the word cut by reset
+    with open(out_dir / "passes.txt", "w") as f:
+        for i, (cyc0, ch, t) in enumerate(passes):
+            f.write("%x %x %x %08x\n" % (cyc0, i & 3, ch, t))
+
+    # BIT FLIPS
+    flips = []
+    f1 = period_cycle[2190]
+    flips += [
+        (f1, 0, word_of(T1 - 400), 20),  # data bit, pre-read word
+        (f1, 0, word_of(T1 + 100), 8),  # check bit
+        (f1, 1, word_of(T1 + 1000), 0),  # overall parity
+        (f1, 2, word_of(T1 + 500), 3),  # double, data
+        (f1, 2, word_of(T1 + 500), 40),
+        (f1, 3, word_of(T1 - 200), 13),  # double in the baseline
+        (f1, 3, word_of(T1 - 200), 33),
+        (f1, 4, word_of(T1 + 1200), 16),  # double, check and parity
+        (f1, 4, word_of(T1 + 1200), 0),
+        (f1, 5, word_of(T1 + 1535), 63),  # last window word
+        (f1, 6, word_of(T1 + 1600), 30),  # rewritten before any read
+        (f1, 7, word_of(T1 - 512), 62),  # first window word
+        (f1, 11, word_of(T1 + 64 + 1535), 45),  # same-channel second pass only
+    ]
+    f2 = period_cycle[6690]
+    flips += [
+        (f2, 0, word_of(8 - 512), 2),
+        (f2, 1, word_of(8 - 100), 5),  # double in the baseline of a negative channel
+        (f2, 1, word_of(8 - 100), 6),
+        (f2, 2, word_of(0), 57),  # word at sidx zero
+        (f2, 5, word_of(160 + 700), 11),
+        (f2, 5, word_of(160 + 700), 12),
+    ]
+    used = set((ch, w) for _, ch, w, _ in flips)
+    # Single errors in every baseline word of two passes, so that both decoders correct in the
+    # same cycles while the previous pass streams.
+    for ch, t in ((1, 72), (2, 8)):
+        for s in range(t - 512, t, 4):
+            if (ch, word_of(s)) not in used:
+                used.add((ch, word_of(s)))
+                flips.append((f2, ch, word_of(s), int(rng.integers(0, 64))))
+    while len(used) < 290:
+        p = passes[13 + int(rng.integers(0, 8))]
+        w = word_of(p[2] - 512 + 4 * int(rng.integers(0, 512)))
+        if (p[1], w) in used:
+            continue
+        used.add((p[1], w))
+        flips.append((f2, p[1], w, int(rng.integers(0, 64))))
+    with open(out_dir / "flips.txt", "w") as f:
+        for cyc0, ch, w, b in flips:
+            f.write("%x %x %x %x\n" % (cyc0, ch, w, b))
+    print("prep: %d cycles, %d passes, %d flips" % (n_cyc, len(passes), len(flips)))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,170 @@
+// Ring buffers of the twelve channels and the baseline and window readers of the passes.
+`include "lh_assert.svh"
+
+module lh_ring
+  import lh_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      smp_valid_i,
+    input  lh_sample_t                smp_i,
+    input  logic          [SidxW-1:0] now_i,
+    input  logic                      pass_valid_i,
+    output logic                      pass_ready_o,
+    input  lh_pass_cmd_t              pass_i,
+    output logic                      win_valid_o,
+    input  logic                      win_ready_i,
+    output lh_win_beat_t              win_o,
+    output logic                      stat_valid_o,
+    output lh_pass_stat_t             stat_o,
+    input  logic                      lock_valid_i,
+    input  logic          [SidxW-1:0] lock_sidx_i,
+    output logic                      overrun_o,
+    output logic                      cor_o,
+    output logic                      unc_o
+);
+
+  localparam int unsigned NumReaders = 2;
+  localparam int unsigned ReaderWin = 0;  // port priority after the writer
+  localparam int unsigned ReaderPre = 1;
+
+  // WRITER
+  logic wr_valid;
+  logic [ChW-1:0] wr_ch;
+  logic [RingAddrW-1:0] wr_addr;
+  logic [RingCodeW-1:0] wr_code;
+
+  // READERS
+  logic [NumReaders-1:0] rd_req;
+  logic [ChW-1:0] rd_ch[NumReaders];
+  logic [RingAddrW-1:0] rd_addr[NumReaders];
+  logic [NumReaders-1:0] rd_gnt;
+  logic [NumReaders-1:0] bank_gnt[NumCh];
+  logic [RingCodeW-1:0] rdata[NumCh];
+
+  logic job_valid;
+  logic job_ready;
+  lh_pass_cmd_t job_cmd;
+  logic [SampleW-1:0] job_baseline;
+  logic pre_cor, pre_unc;
+  logic win_cor, win_unc;
+
+  logic signed [SidxW-1:0] pass_age;  // periods since the trigger of the offered pass
+
+  lh_ring_pack u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .smp_valid_i (smp_valid_i),
+      .smp_i       (smp_i),
+      .lock_valid_i(lock_valid_i),
+      .lock_sidx_i (lock_sidx_i),
+      .wr_valid_o  (wr_valid),
+      .wr_ch_o     (wr_ch),
+      .wr_addr_o   (wr_addr),
+      .wr_code_o   (wr_code),
+      .overrun_o   (overrun_o)
+  );
+
+  // BANKS
+  for (genvar c = 0; c < NumCh; c++) begin : g_bank
+    logic [NumReaders-1:0] req;
+
+    for (genvar r = 0; r < NumReaders; r++) begin : g_req
+      assign req[r] = rd_req[r] && (rd_ch[r] == ChW'(c));
+    end
+
+    lh_ring_bank #(
+        .NumReaders(NumReaders)
+    ) u_bank (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .wr_valid_i(wr_valid && (wr_ch == ChW'(c))),
+        .wr_addr_i (wr_addr),
+        .wr_code_i (wr_code),
+        .rd_req_i  (req),
+        .rd_addr_i (rd_addr),
+        .rd_gnt_o  (bank_gnt[c]),
+        .rdata_o   (rdata[c])
+    );
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumReaders; r++) begin
+      rd_gnt[r] = 1'b0;
+      for (int c = 0; c < NumCh; c++) begin
+        if (rd_ch[r] == ChW'(c)) rd_gnt[r] = bank_gnt[c][r];
+      end
+    end
+  end
+
+  // BASELINE PRE-READ
+  lh_ring_pre u_pre (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pass_valid_i  (pass_valid_i),
+      .pass_ready_o  (pass_ready_o),
+      .pass_i        (pass_i),
+      .rd_req_o      (rd_req[ReaderPre]),
+      .rd_ch_o       (rd_ch[ReaderPre]),
+      .rd_addr_o     (rd_addr[ReaderPre]),
+      .rd_gnt_i      (rd_gnt[ReaderPre]),
+      .rdata_i       (rdata),
+      .job_valid_o   (job_valid),
+      .job_ready_i   (job_ready),
+      .job_cmd_o     (job_cmd),
+      .job_baseline_o(job_baseline),
+      .cor_o         (pre_cor),
+      .unc_o         (pre_unc)
+  );
+
+  // WINDOW STREAM
+  lh_ring_win u_win (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_cmd_i     (job_cmd),
+      .job_baseline_i(job_baseline),
+      .rd_req_o      (rd_req[ReaderWin]),
+      .rd_ch_o       (rd_ch[ReaderWin]),
+      .rd_addr_o     (rd_addr[ReaderWin]),
+      .rd_gnt_i      (rd_gnt[ReaderWin]),
+      .rdata_i       (rdata),
+      .win_valid_o   (win_valid_o),
+      .win_ready_i   (win_ready_i),
+      .win_o         (win_o),
+      .stat_valid_o  (stat_valid_o),
+      .stat_o        (stat_o),
+      .cor_o         (win_cor),
+      .unc_o         (win_unc)
+  );
+
+  // ERROR PULSES
+  lh_ring_pulse u_cor (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (win_cor),
+      .b_i    (pre_cor),
+      .pulse_o(cor_o)
+  );
+
+  lh_ring_pulse u_unc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .a_i    (win_unc),
+      .b_i    (pre_unc),
+      .pulse_o(unc_o)
+  );
+
+  // A pass comes for a complete window that the writer has not yet reached.
+  assign pass_age = now_i - pass_i.t;
+
+  `LH_ASSERT(RingWindowComplete, pass_valid_i |-> (pass_age >= int'(WinLen - WinPre)), clk_i,
+             rst_ni)
+  `LH_ASSERT(RingWindowIntact, pass_valid_i |-> (pass_age < int'(DeadlineLag)), clk_i, rst_ni)
+  `LH_ASSERT(RingPassChannel, pass_valid_i |-> (pass_i.ch < ChW'(NumCh)), clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(RingPassHandshake, pass_valid_i, pass_ready_o, pass_i, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(RingWinValidKnown, win_valid_o, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(RingStatValidKnown, stat_valid_o, clk_i, rst_ni)
+
+endmodule

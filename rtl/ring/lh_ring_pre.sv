@@ -1,0 +1,180 @@
+// Baseline pre-read of a pass: 128 words before the trigger, summed and shifted.
+`include "lh_assert.svh"
+
+module lh_ring_pre
+  import lh_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         pass_valid_i,
+    output logic                         pass_ready_o,
+    input  lh_pass_cmd_t                 pass_i,
+    output logic                         rd_req_o,
+    output logic         [      ChW-1:0] rd_ch_o,
+    output logic         [RingAddrW-1:0] rd_addr_o,
+    input  logic                         rd_gnt_i,
+    input  logic         [RingCodeW-1:0] rdata_i       [NumCh],
+    output logic                         job_valid_o,
+    input  logic                         job_ready_i,
+    output lh_pass_cmd_t                 job_cmd_o,
+    output logic         [  SampleW-1:0] job_baseline_o,
+    output logic                         cor_o,
+    output logic                         unc_o
+);
+
+  localparam int unsigned CountW = $clog2(PreWords + 1);
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneIdxW = 2;
+  localparam int unsigned LaneSumW = SampleW + 2;  // sum of four samples
+  localparam int unsigned AccW = SampleW + 9;  // sum of 512 samples
+  localparam int unsigned BaseShift = 9;
+
+  typedef struct packed {
+    logic sat;
+    logic [Lanes-1:0][SampleW-1:0] lane;
+  } word_t;
+
+  typedef enum logic [1:0] {
+    PreIdle,
+    PreRead,
+    PreHold
+  } pre_state_e;
+
+  pre_state_e state_q, state_d;
+  logic accept_q;
+  lh_pass_cmd_t cmd_q;
+  logic [RingAddrW-1:0] addr_q;
+  logic [CountW-1:0] issued_q;
+  logic [CountW-1:0] summed_q;
+  logic ret_q;  // RAM output valid
+  logic code_valid_q;
+  logic [RingCodeW-1:0] code_q;
+  word_t word;
+  logic unused_sat;
+  logic dec_cor, dec_unc;
+  logic sum_valid_q;
+  logic signed [LaneSumW-1:0] lane_sum_q;
+  logic signed [AccW-1:0] acc_q;
+  logic cor_q, unc_q;
+  logic take;
+  logic handoff;
+
+  assign unused_sat = word.sat;
+  assign take = pass_valid_i && accept_q;
+  assign handoff = job_valid_o && job_ready_i;
+
+  // CONTROL
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      PreIdle: if (take) state_d = PreRead;
+      PreRead: if (summed_q == CountW'(PreWords)) state_d = PreHold;
+      PreHold: if (job_ready_i) state_d = PreIdle;
+      default: state_d = PreIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= PreIdle;
+      accept_q <= 1'b0;
+      cmd_q    <= '0;
+    end else begin
+      state_q  <= state_d;
+      accept_q <= (state_d == PreIdle);
+      if (take) cmd_q <= pass_i;
+    end
+  end
+
+  assign pass_ready_o = accept_q;
+
+  // READ ISSUE
+  assign rd_req_o = (state_q == PreRead) && (issued_q != CountW'(PreWords));
+  assign rd_ch_o = cmd_q.ch;
+  assign rd_addr_o = addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q   <= '0;
+      issued_q <= '0;
+      ret_q    <= 1'b0;
+    end else begin
+      ret_q <= rd_req_o && rd_gnt_i;
+      if (take) begin
+        addr_q   <= pass_i.t[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
+        issued_q <= '0;
+      end else if (rd_req_o && rd_gnt_i) begin
+        addr_q   <= addr_q + 1'b1;
+        issued_q <= issued_q + 1'b1;
+      end
+    end
+  end
+
+  // DECODE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_valid_q <= 1'b0;
+      code_q       <= '0;
+    end else begin
+      code_valid_q <= ret_q;
+      if (ret_q) code_q <= rdata_i[cmd_q.ch];
+    end
+  end
+
+  lh_ring_dec u_dec (
+      .code_i(code_q),
+      .data_o(word),
+      .cor_o (dec_cor),
+      .unc_o (dec_unc)
+  );
+
+  // SUM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      lane_sum_q  <= '0;
+      cor_q       <= 1'b0;
+      unc_q       <= 1'b0;
+    end else begin
+      sum_valid_q <= code_valid_q;
+      cor_q       <= code_valid_q && dec_cor;
+      unc_q       <= code_valid_q && dec_unc;
+      if (code_valid_q) begin
+        lane_sum_q <= LaneSumW'($signed(word.lane[0])) + LaneSumW'($signed(word.lane[1])) +
+            LaneSumW'($signed(word.lane[2])) + LaneSumW'($signed(word.lane[3]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q    <= '0;
+      summed_q <= '0;
+    end else if (take) begin
+      acc_q    <= '0;
+      summed_q <= '0;
+    end else begin
+      if (sum_valid_q) begin
+        acc_q    <= acc_q + AccW'(lane_sum_q);
+        summed_q <= summed_q + 1'b1;
+      end
+    end
+  end
+
+  assign cor_o = cor_q;
+  assign unc_o = unc_q;
+
+  // HANDOFF
+  assign job_valid_o = (state_q == PreHold);
+  assign job_cmd_o = cmd_q;
+  assign job_baseline_o = acc_q[AccW-1:BaseShift];
+
+  `LH_ASSERT(PreAcceptIdle, accept_q |-> (state_q == PreIdle), clk_i, rst_ni)
+  `LH_ASSERT(PrePassKnown, pass_valid_i |-> !$isunknown(pass_i), clk_i, rst_ni)
+  `LH_ASSERT(PreNoStrayReturn, sum_valid_q |-> (state_q == PreRead), clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(PreJobHandshake, job_valid_o, job_ready_i, {job_cmd_o, job_baseline_o},
+                       clk_i, rst_ni)
+  `LH_ASSERT(PreHandoffIdle, handoff |=> (state_q == PreIdle), clk_i, rst_ni)
+  `LH_ASSERT(PreChannelInRange, rd_req_o |-> (rd_ch_o < ChW'(NumCh)), clk_i, rst_ni)
+
+endmodule

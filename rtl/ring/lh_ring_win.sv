@@ -1,0 +1,248 @@
+// Window reader: 512 words per pass through a prefetch FIFO, streamed as 1,024 beats.
+`include "lh_assert.svh"
+
+module lh_ring_win
+  import lh_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          job_valid_i,
+    output logic                          job_ready_o,
+    input  lh_pass_cmd_t                  job_cmd_i,
+    input  logic          [  SampleW-1:0] job_baseline_i,
+    output logic                          rd_req_o,
+    output logic          [      ChW-1:0] rd_ch_o,
+    output logic          [RingAddrW-1:0] rd_addr_o,
+    input  logic                          rd_gnt_i,
+    input  logic          [RingCodeW-1:0] rdata_i       [NumCh],
+    output logic                          win_valid_o,
+    input  logic                          win_ready_i,
+    output lh_win_beat_t                  win_o,
+    output logic                          stat_valid_o,
+    output lh_pass_stat_t                 stat_o,
+    output logic                          cor_o,
+    output logic                          unc_o
+);
+
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneIdxW = 2;
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  localparam int unsigned StartWords = 2;  // words buffered before a frame is offered
+  localparam int unsigned IssueW = $clog2(WinWords);
+
+  typedef struct packed {
+    logic sat;
+    logic [Lanes-1:0][SampleW-1:0] lane;
+  } word_t;
+
+  // word tag carried down the read pipeline
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic last;
+    logic signed [SampleW-1:0] baseline;
+  } tag_t;
+
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic last;
+    logic [Lanes-1:0][DiffW-1:0] x;
+  } fifo_word_t;
+
+  logic [PassIdW-1:0] id_q;
+  logic [ChW-1:0] ch_q;
+  logic [SampleW-1:0] baseline_q;
+  logic active_q;
+  logic [RingAddrW-1:0] addr_q;
+  logic [IssueW-1:0] issued_q;
+  logic grant;
+  logic take;
+
+  logic ret_q, code_valid_q, data_valid_q;
+  tag_t ret_tag_q, code_tag_q, data_tag_q;
+  logic [ChW-1:0] ret_ch_q;
+  logic [RingCodeW-1:0] code_q;
+  word_t dec_word, word_q;
+  logic dec_cor, dec_unc;
+  logic word_cor_q, word_unc_q;
+
+  logic sat_seen_q, unc_seen_q;
+  logic stat_valid_q;
+  lh_pass_stat_t stat_q;
+
+  fifo_word_t push_word, head;
+  logic fifo_in_ready, fifo_out_valid, fifo_pop;
+  logic [FifoCountW-1:0] fifo_count;
+  logic [FifoCountW:0] credit_used;
+  logic running_q;
+  logic phase_q;
+  logic beat;
+
+  // JOB
+  assign take = job_valid_i && job_ready_o;
+  assign job_ready_o = !active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_q       <= '0;
+      ch_q       <= '0;
+      baseline_q <= '0;
+      active_q   <= 1'b0;
+      addr_q     <= '0;
+      issued_q   <= '0;
+    end else if (take) begin
+      id_q       <= job_cmd_i.id;
+      ch_q       <= job_cmd_i.ch;
+      baseline_q <= job_baseline_i;
+      active_q   <= 1'b1;
+      addr_q     <= job_cmd_i.t[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
+      issued_q   <= '0;
+    end else if (grant) begin
+      addr_q   <= addr_q + 1'b1;
+      issued_q <= issued_q + 1'b1;
+      if (issued_q == IssueW'(WinWords - 1)) active_q <= 1'b0;
+    end
+  end
+
+  // READ ISSUE
+  // Count the words in flight against the FIFO so that every read finds room when it lands.
+  assign credit_used = FifoCountW'(ret_q) + FifoCountW'(code_valid_q) + FifoCountW'(data_valid_q) +
+      (FifoCountW + 1)'(fifo_count);
+  assign rd_req_o = active_q && (credit_used < (FifoCountW + 1)'(FifoDepth));
+  assign rd_ch_o = ch_q;
+  assign rd_addr_o = addr_q;
+  assign grant = rd_req_o && rd_gnt_i;
+
+  // READ PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_q        <= 1'b0;
+      code_valid_q <= 1'b0;
+      data_valid_q <= 1'b0;
+      ret_tag_q    <= '0;
+      ret_ch_q     <= '0;
+      code_tag_q   <= '0;
+      data_tag_q   <= '0;
+      code_q       <= '0;
+      word_q       <= '0;
+      word_cor_q   <= 1'b0;
+      word_unc_q   <= 1'b0;
+    end else begin
+      ret_q        <= grant;
+      code_valid_q <= ret_q;
+      data_valid_q <= code_valid_q;
+      if (grant) begin
+        ret_ch_q           <= ch_q;
+        ret_tag_q.id       <= id_q;
+        ret_tag_q.last     <= (issued_q == IssueW'(WinWords - 1));
+        ret_tag_q.baseline <= baseline_q;
+      end
+      if (ret_q) begin
+        code_tag_q <= ret_tag_q;
+        code_q     <= rdata_i[ret_ch_q];
+      end
+      if (code_valid_q) begin
+        data_tag_q <= code_tag_q;
+        word_q     <= dec_word;
+      end
+      word_cor_q <= code_valid_q && dec_cor;
+      word_unc_q <= code_valid_q && dec_unc;
+    end
+  end
+
+  lh_ring_dec u_dec (
+      .code_i(code_q),
+      .data_o(dec_word),
+      .cor_o (dec_cor),
+      .unc_o (dec_unc)
+  );
+
+  assign cor_o = word_cor_q;
+  assign unc_o = word_unc_q;
+
+  // BASELINE SUBTRACTION
+  always_comb begin
+    push_word.id   = data_tag_q.id;
+    push_word.last = data_tag_q.last;
+    for (int l = 0; l < Lanes; l++) begin
+      push_word.x[l] = DiffW'($signed(word_q.lane[l])) - DiffW'($signed(data_tag_q.baseline));
+    end
+  end
+
+  // PASS STATUS
+  // The baseline words are the first 128 window words, so the window read alone sets uncorr.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_seen_q   <= 1'b0;
+      unc_seen_q   <= 1'b0;
+      stat_valid_q <= 1'b0;
+      stat_q       <= '0;
+    end else begin
+      stat_valid_q <= data_valid_q && data_tag_q.last;
+      if (data_valid_q) begin
+        if (data_tag_q.last) begin
+          sat_seen_q <= 1'b0;
+          unc_seen_q <= 1'b0;
+          stat_q.id <= data_tag_q.id;
+          stat_q.baseline <= data_tag_q.baseline;
+          stat_q.sat <= sat_seen_q || word_q.sat;
+          stat_q.uncorr <= unc_seen_q || word_unc_q;
+        end else begin
+          sat_seen_q <= sat_seen_q || word_q.sat;
+          unc_seen_q <= unc_seen_q || word_unc_q;
+        end
+      end
+    end
+  end
+
+  assign stat_valid_o = stat_valid_q;
+  assign stat_o = stat_q;
+
+  // PREFETCH FIFO
+  lh_fifo #(
+      .Width($bits(fifo_word_t)),
+      .Depth(FifoDepth)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (data_valid_q),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (push_word),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (head),
+      .count_o    (fifo_count)
+  );
+
+  // BEATS
+  // A frame is offered once two words are buffered. The reader then wins its port in every
+  // cycle but those of the channel's own writes, well ahead of the one word per two beats.
+  assign win_valid_o = fifo_out_valid && (running_q || (fifo_count >= FifoCountW'(StartWords)));
+  assign beat = win_valid_o && win_ready_i;
+  assign fifo_pop = beat && phase_q;
+
+  assign win_o.id = head.id;
+  assign win_o.last = head.last && phase_q;
+  assign win_o.x_even = phase_q ? head.x[2] : head.x[0];
+  assign win_o.x_odd = phase_q ? head.x[3] : head.x[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      phase_q   <= 1'b0;
+    end else if (beat) begin
+      phase_q   <= !phase_q;
+      running_q <= !win_o.last;
+    end
+  end
+
+  `LH_ASSERT(WinFifoRoom, data_valid_q |-> fifo_in_ready, clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(WinHandshake, win_valid_o, win_ready_i, win_o, clk_i, rst_ni)
+  `LH_ASSERT(WinNoGap, running_q |-> win_valid_o, clk_i, rst_ni)
+  `LH_ASSERT(WinJobKnown, job_valid_i |-> !$isunknown(job_cmd_i), clk_i, rst_ni)
+  `LH_ASSERT(WinChannelInRange, rd_req_o |-> (rd_ch_o < ChW'(NumCh)), clk_i, rst_ni)
+  `LH_ASSERT(WinStatOneCycle, stat_valid_o |-> !$past(stat_valid_o), clk_i, rst_ni)
+  `LH_COVER(WinStallBeforeFirst, win_valid_o && !win_ready_i && !running_q, clk_i, rst_ni)
+
+endmodule
