@@ -138,7 +138,8 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
   channel-0 beat after the end of reset has ``sidx`` 0. ``sidx`` is 32 bits and wraps; every
   comparison of sample indices in this document is modulo 2^32, by the sign of the difference.
 * The bus should deliver channels 0 to 11 once each per period, in any order after channel 0, at
-  most 12 beats per 128 cycles. Consecutive beats may be in consecutive cycles.
+  most 12 beats per 128 cycles, and channel-0 beats at least 128 cycles apart. Consecutive
+  beats may be in consecutive cycles.
 * A beat of a channel above 11, a second beat of one channel in a period, and any beat before
   the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``.
 * A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
@@ -165,17 +166,21 @@ Channel ``c`` fires in block ``m`` when all of these hold:
   since reset, and its windows start at sample 0 or later.
 * ``S[c][m] >= 256 * THRESH[c]`` and ``S[c][m-1] < 256 * THRESH[c]``.
 * The channel has not fired since reset, or ``m - m_last >= HOLDOFF[c]``, where ``m_last`` is
-  the block of its last firing.
+  the block of its last firing. A last firing 65,535 or more blocks back counts as none.
 
 The firing's sample index is ``8m``. Block ``m`` is evaluated during blocks ``m+1`` and
 ``m+2``, and its decisions take effect in the period ``8m+16`` (the period opened by the
-channel-0 beat of sample ``8m+16``), using configuration values of that time.
+channel-0 beat of sample ``8m+16``), using CTRL, CH_EN, THRESH and HOLDOFF as they are when that
+period opens. The FIR sums use the taps as they are while block ``m+1`` is received, so the
+taps should be written only while CTRL.RUN is 0; a tap write while RUN is 1 can give one block a
+mix of old and new taps. STATUS.ARMED is 1 from period 512 on.
 
 Coincidence
 ~~~~~~~~~~~
 
 The first firing outside an open window opens a coincidence window at block ``m0``. The window
 covers blocks ``m0`` to ``m0 + COINC.WINDOW`` and closes in period ``8(m0 + COINC.WINDOW) + 16``.
+COINC.WINDOW is taken when the window opens and COINC.MULT when it closes.
 A channel that fires in the window for the first time counts toward the multiplicity.
 
 * If the number of counted channels reaches ``COINC.MULT`` (0 is taken as 1), one event is
