@@ -101,6 +101,14 @@ module lh_top
   logic cs_cor;
   logic cs_unc;
 
+  // The classifier port of the store waits for lh_class.
+  logic cls_gnt;
+  logic cls_valid;
+  logic [PayloadW-1:0] cls_data;
+  logic cls_err;
+  logic unused_cls;
+  assign unused_cls = ^{cls_gnt, cls_valid, cls_data, cls_err};
+
   // RECORDS
   logic rec_valid;
   logic rec_ready;
@@ -253,10 +261,10 @@ module lh_top
       .rd_err_o(cs_rd_err),
       .cls_req_i(1'b0),
       .cls_addr_i('0),
-      .cls_gnt_o(),
-      .cls_valid_o(),
-      .cls_data_o(),
-      .cls_err_o(),
+      .cls_gnt_o(cls_gnt),
+      .cls_valid_o(cls_valid),
+      .cls_data_o(cls_data),
+      .cls_err_o(cls_err),
       .hold_req_i(hold_req),
       .hold_set_i(hold_set),
       .hold_done_o(hold_done),
