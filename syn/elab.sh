@@ -18,7 +18,7 @@ yosys -q -l "$out/yosys.log" -p "
   stat
 " > /dev/null
 
-cells=$(awk '/Number of cells/ {n=$NF} END {print n}' "$out/yosys.log")
+cells=$(awk '/^ *[0-9]+ +cells$/ {n=$1} END {print n}' "$out/yosys.log")
 if [ -z "$cells" ]; then
   echo "elab ${variant}: no cell count in the Yosys log" >&2
   exit 1
