@@ -140,8 +140,9 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
 * The bus should deliver channels 0 to 11 once each per period, in any order after channel 0, at
   most 12 beats per 128 cycles, and channel-0 beats at least 128 cycles apart. Consecutive
   beats may be in consecutive cycles.
-* A beat of a channel above 11, a second beat of one channel in a period, and any beat before
-  the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``.
+* A beat of a channel above 11, a second beat of channels 1 to 11 in a period, and any beat
+  before the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``. A second
+  channel-0 beat always opens a new period.
 * A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
   Its decimator sum adds nothing for that period and its ring lane keeps the value it held (the
   sample of that channel four periods earlier, or zero after reset). If the missing beat is the
@@ -248,7 +249,7 @@ Pile-up
 An event is flagged pile-up if any pulse mark, or the ``T`` of any other event, has a sample
 index ``P`` with ``T - 512 <= P <= T + 1535``. A mark or trigger arriving after the event is
 compared with every queued event. One arriving before is caught by a register holding the
-latest ``P`` seen, compared when the event arrives. An event's own firings are not marks.
+latest ``P`` seen, compared when the event arrives. An event's own firings are not marks. The ``T`` of a refused trigger counts like any other.
 
 Passes
 ------
@@ -517,7 +518,8 @@ Unused bits are zero. ``CH_FLAGS`` bits:
      - the channel was not enabled when the event arrived
 
 A channel with flag 0, 4 or 7 has AMP, CHI2 and DELAY zero. BASELINE is zero unless the
-baseline was read. In -C the CLASS is 15 until the classifier is built.
+baseline was read, and the saturated flag is only set by a pass. CLASS is always 15 in -R, and
+in -C until the classifier is built.
 
 Overflow record
 ~~~~~~~~~~~~~~~
@@ -814,7 +816,8 @@ These accesses complete with PSLVERR and change nothing:
   loading restarts its load);
 * a CS_WDATA_HI write while no set is loading, while BEGIN_PENDING is 1, or with CS_ADDR at or
   above the set's CRC word;
-* a commit while no set is loading, while BEGIN_PENDING is 1 or while COMMIT_BUSY is 1;
+* a commit while no set is loading, of a set other than the loading one, while BEGIN_PENDING
+  is 1 or while COMMIT_BUSY is 1;
 * a begin or commit of a set above 12, or of set 12 in -R.
 
 Shared resources
