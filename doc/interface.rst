@@ -201,6 +201,12 @@ a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds fo
 samples and one saturation bit (the OR of ``adc_sat_i`` over its four beats) under a (64,57)
 extended Hamming code. A word is written in the cycle after the beat of its lane 3 is accepted.
 
+A background scrub visits every word of every ring in address order, one visit every 32 cycles
+(a walk of 393,216 cycles plus waits), and only words written since reset. A single error it
+finds is written back corrected and counted in CNT_RING_COR, unless the writer rewrote the word
+in the meantime. A double error is left in place and counted in CNT_RING_UNC at every visit. A
+window read of a word with a pending write-back corrects it itself and counts it again.
+
 The window of an event is samples ``T - 512`` to ``T + 1535`` of a channel, 512 words, since
 ``T`` is a multiple of 8. It is complete once period ``T + 1536`` has opened. Its first word is
 overwritten in period ``T + 3587``, and no read of the window may happen from period
@@ -224,9 +230,10 @@ an event arriving in period ``now`` with ``k`` enabled channels (``CH_EN`` at ar
    admit   = (finish + PASS < T + 3584) and (the queue has a free entry)
    if admit: B = finish
 
-with ``FIRST_PASS = 48`` and ``PASS = 20`` sample periods. These are the design's worst-case
+with ``FIRST_PASS = 60`` and ``PASS = 20`` sample periods. These are the design's worst-case
 times: an event started in period ``s`` with ``k`` passes and no retry delivers its last channel
-result before period ``s + C`` ends. The extra ``PASS`` in the compare is the reserve for one
+result before period ``max(s, f) + C`` ends, where ``f`` is the period in which the previous
+event delivered its last result. The extra ``PASS`` in the compare is the reserve for one
 retry. In every period, before any arrival of that period is judged, ``B`` is raised to
 ``now + W`` if that is later, where ``W`` is the sum of the charges of the passes not yet issued
 (``FIRST_PASS`` for an event's first pass, ``PASS`` for the others). When the pipeline keeps
@@ -917,7 +924,7 @@ Every forward and inverse transform is checked by energy. For the forward transf
 
    Ex  = sum over n of (x[n])^2                                     (exact, at the FFT input)
    EX  = (|X[0]|^2 + |X[1024]|^2 + 2 * sum over k=1..1023 of |X[k]|^2) * 2^(2 E_X) / 2048
-   D   = 32 * 2^E_X
+   D   = 32 * 2^max(E_X, -6)
    pass when |EX - Ex| <= 2 * D * sqrt(Ex) + D^2
 
 For the inverse transform, with ``Zn`` the normalized inverse input of exponent ``E_Z`` and

@@ -88,7 +88,9 @@ Transform and filter
      - Rule
    * - ``xbin_valid_o/ready_i``, ``xbin_o``
      - The 1,025 split outputs of a forward frame in pair order, ``last`` on bin 512, with the
-       frame exponent ``E_X`` on every beat.
+       frame exponent ``E_X`` on every beat. ``lh_of`` may hold ``ready`` low for at most 372
+       cycles in total per frame, because the next forward frame overwrites the reorder
+       buffer after that.
    * - ``ybin_valid_i/ready_o``, ``ybin_o``
      - The 1,025 pipeline products ``Yp`` in the same order, ``last`` on bin 512.
    * - ``ysmp_valid_o``, ``ysmp_o``
@@ -153,5 +155,5 @@ Pass timing
 The forward frame of channel ``c+1`` overlaps the product and inverse of channel ``c``. The
 pipeline gives an inverse frame priority at its input, and a forward frame starts only when
 1,024 free input cycles are ahead of it. The admission charges of the specification
-(``FIRST_PASS`` 48 and ``PASS`` 20 sample periods) must hold for the worst case of this
+(``FIRST_PASS`` 60 and ``PASS`` 20 sample periods) must hold for the worst case of this
 schedule, and ``lh_sched`` asserts it.

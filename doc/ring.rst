@@ -4,7 +4,8 @@ Ring buffers
 ``lh_ring`` keeps 4,096 samples of every channel and reads them back for the passes. Each
 channel has its own ``lh_ring_bank``, one ``lh_ram_1p`` of 1,024 words of 64 bits. The packer
 ``lh_ring_pack`` writes the banks, ``lh_ring_pre`` reads the baseline words of a pass, and
-``lh_ring_win`` streams its window. ``lh_ring_enc`` and ``lh_ring_dec`` build and check the code.
+``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background.
+``lh_ring_enc`` and ``lh_ring_dec`` build and check the code.
 
 Writes
 ------
@@ -42,7 +43,7 @@ The syndrome is the XOR of the positions of all set bits from 1 to 63. Odd parit
 error at the syndrome's position (bit 0 if the syndrome is zero), which is corrected and pulses
 ``cor_o``. Even parity with a nonzero syndrome is a double error, which pulses ``unc_o`` and
 passes the stored data bits unchanged. Every read counts, so a bad baseline word pulses twice,
-and pulses of the two readers in one cycle are queued in a counter.
+and pulses of the readers and the scrub in one cycle are queued in a counter.
 
 Passes
 ------
@@ -61,18 +62,65 @@ word is decoded, before its last beat. The baseline words are the first 128 wind
 ``uncorr`` is taken from the window read alone.
 
 Each bank grants one access per cycle in this order: the write, the window reader, the
-pre-reader. A scrub reader will join as the lowest priority. A write holds a window read for
-one cycle, at most once in four sample periods, while the stream needs a word every second
-cycle, so an offered frame never stalls. The pre-read of the next pass overlaps the stream, on
-the same channel in the cycles the window reader leaves free.
+pre-reader, the scrub read or write-back. A write holds a window read for one cycle, at most
+once in four sample periods, while the stream needs a word every second cycle, so an offered
+frame never stalls. The pre-read of the next pass overlaps the stream, on the same channel in
+the cycles the window reader leaves free.
 
-Reset clears the packer, both readers, the FIFO and the pulse counters, and leaves the RAMs.
+Reset clears the packer, both readers, the scrubber with its spans, the FIFO and the pulse
+counters, and leaves the RAMs.
+
+Scrub
+-----
+
+The scrubber visits one position every ``ScrubInterval`` cycles (parameter of ``lh_ring``, 32
+by default). Positions run in address order with the channel counting fastest, so a walk is
+12,288 visits or 393,216 cycles, 6.1 ms at 64 MHz. We chose the interval so that a walk is
+shorter than the 8.2 ms in which the writer rewrites a ring. With the ports mostly idle, every
+word is then checked at least once while it can still reach a window.
+
+A visit reads its word as the lowest-priority reader of the bank and checks it two cycles
+later. A single error is written back as the corrected code word, requested three cycles after
+the read. The write-back also has the lowest priority and waits for a cycle in which no bank is
+written, because the writer and the scrub share one write data bus. Every write-back pulses
+``cor_o``. A double error pulses ``unc_o`` and is left for the window read to flag, so it is
+counted again at every walk until the writer replaces it. The scrub never delays the writer or
+a reader. A visit that waits for its port only pushes the next visit back.
+
+The writer can rewrite the word between the scrub read and the write-back. The scrubber
+compares every ring write with the word it holds and drops the write-back on a match, so the
+fresh word is never overwritten by the stale copy. A window or baseline read in that interval
+sees the stored word and corrects it itself, which counts that error once more.
+
+Only words written since reset are scrubbed, so that contents from before the reset or from
+power-up are neither counted nor rewritten. Each ring keeps the address of its first write
+since reset and the span up to its furthest write, and a position outside the span is passed
+over in its interval. The writer moves in address order, so the span holds exactly the written
+words, except that a word whose lane-3 beat went missing inside the span is scrubbed as if it
+had been written.
+
+A visit waits only while the writer or a reader holds its bank. The longest visit in the unit
+test, where a window stream and a baseline pre-read share a channel, is 262 cycles. Even if
+every visit took that long, a walk would last 3.2 M cycles (50 ms).
 
 Results
 -------
 
 ``make unit-ring`` runs 128,000 cycles with sample periods of 13 to 20 cycles, so writes meet
-reads far more often than at 128 cycles.
+reads far more often than at 128 cycles. The testbench sets the scrub interval to 5 cycles so
+that a walk fits into the run. A second part of 95,000 cycles follows a reset with 12-cycle
+periods, in which the scrub overtakes the writer. Here the testbench holds the writer, or the
+window of one pass, until the scrub reads a chosen word. It covers these cases:
+
+* words never written since the reset, holding flipped bits, are skipped;
+* a single error is written back before a pass reads the word, which the pass then reads clean;
+* a double error is left in place and found again by the pass;
+* the writer rewrites a word with a single error 1 to 5 cycles after the scrub read, which
+  cancels the write-back when the write comes before it;
+* a window read lands between the scrub read and its write-back.
+
+The model in ``check.py`` follows the scrub rules above and predicts every scrub read request,
+every RAM write and every error pulse, and the RAM contents are compared with it at the end.
 
 .. list-table::
    :header-rows: 1
@@ -81,8 +129,12 @@ reads far more often than at 128 cycles.
    * - Measurement
      - Cycles
    * - Pass accepted to first beat offered, readers idle
-     - 141
+     - 141, or 142 when a write holds a read
    * - Last beat of a frame to the next frame offered, pass already accepted
      - 1
    * - First to last beat of a frame
      - 1,023
+   * - Scrub walk at an interval of 5 cycles (61,440 without waits)
+     - 61,672 to 62,024
+   * - Longest scrub visit, request to end
+     - 262

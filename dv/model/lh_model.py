@@ -16,7 +16,7 @@ WIN_PRE = 512
 WIN_LEN = 2048
 START_LAG = 1537
 DEADLINE_LAG = 3584
-FIRST_PASS = 48
+FIRST_PASS = 60
 PASS = 20
 QUEUE_DEPTH = 16
 FFT_N = 1024
@@ -455,7 +455,10 @@ class Segment:
     start_cycle: int = 0           # first cycle after the end of reset
     offset0: int = 0
     periods: int = 0               # periods opened (sidx count)
-    ring: np.ndarray = None        # per sidx and channel, what the ring holds
+    ring: np.ndarray = None        # per sidx and channel, the accepted or held sample
+    stored: np.ndarray = None      # per sidx and channel, what the ring holds
+    stored_sat: np.ndarray = None
+    stale_words: set = field(default_factory=set)
     missing: list = field(default_factory=list)
     sat: np.ndarray = None
     ts: np.ndarray = None          # cycle of the channel-0 beat opening each sidx
@@ -561,8 +564,25 @@ def accept_segment(seg, samples, sat, offsets, faults):
     missing.sort()
     for s_missing, c in missing:
         ring[s_missing, c] = ring[s_missing - 4, c] if s_missing >= 4 else 0
+    # A word whose lane-3 beat is missing is not written, so the ring keeps the word of 4,096
+    # samples earlier. Before that the ring content is unknown.
+    stored = ring.copy()
+    stored_sat = satm.copy()
+    stale = set()
+    for s_missing, c in missing:
+        if s_missing % 4 != 3:
+            continue
+        first = s_missing - 3
+        if first >= 4096 and (first - 4096, c) not in stale:
+            stored[first:first + 4, c] = stored[first - 4096:first - 4092, c]
+            stored_sat[first:first + 4, c] = stored_sat[first - 4096:first - 4092, c]
+        else:
+            stale.add((first, c))
     seg.periods = count
     seg.ring = ring
+    seg.stored = stored
+    seg.stored_sat = stored_sat
+    seg.stale_words = stale
     seg.missing = missing
     seg.sat = satm
     seg.ts = np.concatenate(row_ts) if row_ts else np.zeros(0, dtype=np.int64)
@@ -1062,7 +1082,12 @@ def period_cycle(seg, period):
 
 
 def window_of(seg, t, channel):
-    return seg.ring[t - WIN_PRE:t - WIN_PRE + WIN_LEN, channel]
+    return seg.stored[t - WIN_PRE:t - WIN_PRE + WIN_LEN, channel]
+
+
+def window_stale(seg, t, channel):
+    return any(c == channel and t - WIN_PRE <= first < t - WIN_PRE + WIN_LEN
+               for first, c in seg.stale_words)
 
 
 def channel_alternatives(seg, trig, store, timeline):
@@ -1097,6 +1122,9 @@ def run_jobs(seg, jobs, store, cache):
                              [(w >> 16) & 0x7FF for w in wins])
         for (trig, c, v), res in zip(batch, results):
             cache[(trig.seq, c, v)] = res
+            if window_stale(seg, trig.t, c):
+                trig.exact = False
+                trig.reasons.append(f'channel {c} window holds a word never written since reset')
 
 
 def build_channels(seg, trig, choice, cache):
@@ -1108,7 +1136,7 @@ def build_channels(seg, trig, choice, cache):
             channels.append(dict(amp=0, chi2=0, delay=0, baseline=0, flags=FLAG_NO_COEF))
         else:
             res = dict(cache[(trig.seq, c, version)])
-            sat = bool(seg.sat[trig.t - WIN_PRE:trig.t - WIN_PRE + WIN_LEN, c].any())
+            sat = bool(seg.stored_sat[trig.t - WIN_PRE:trig.t - WIN_PRE + WIN_LEN, c].any())
             res['flags'] = FLAG_SATURATED if sat else 0
             channels.append(res)
     return channels

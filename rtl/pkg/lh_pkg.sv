@@ -44,7 +44,7 @@ package lh_pkg;
   localparam int unsigned PassIdW = 2;
   localparam int unsigned StartLag = 1537;  // window complete, in sample periods after T
   localparam int unsigned DeadlineLag = 3584;  // first window word overwritten
-  localparam int unsigned FirstPassPeriods = 48;  // charge of an event's first pass
+  localparam int unsigned FirstPassPeriods = 60;  // charge of an event's first pass
   localparam int unsigned PassPeriods = 20;  // charge of each further pass and the retry reserve
 
   // TRANSFORM

@@ -1,9 +1,11 @@
-// Ring buffers of the twelve channels and the baseline and window readers of the passes.
+// Ring buffers of the twelve channels with their scrub, and the readers of the passes.
 `include "lh_assert.svh"
 
 module lh_ring
   import lh_pkg::*;
-(
+#(
+    parameter int unsigned ScrubInterval = 32  // cycles per scrub visit
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      smp_valid_i,
@@ -24,9 +26,10 @@ module lh_ring
     output logic                      unc_o
 );
 
-  localparam int unsigned NumReaders = 2;
+  localparam int unsigned NumReaders = 3;
   localparam int unsigned ReaderWin = 0;  // port priority after the writer
   localparam int unsigned ReaderPre = 1;
+  localparam int unsigned ReaderScrub = 2;
 
   // WRITER
   logic wr_valid;
@@ -42,12 +45,22 @@ module lh_ring
   logic [NumReaders-1:0] bank_gnt[NumCh];
   logic [RingCodeW-1:0] rdata[NumCh];
 
+  // SCRUB WRITE-BACK
+  logic fix_valid;
+  logic [ChW-1:0] fix_ch;
+  logic [RingAddrW-1:0] fix_addr;
+  logic [RingCodeW-1:0] fix_code;
+  logic fix_gnt;
+  logic [NumCh-1:0] bank_fix_gnt;
+  logic [RingCodeW-1:0] wdata;
+
   logic job_valid;
   logic job_ready;
   lh_pass_cmd_t job_cmd;
   logic [SampleW-1:0] job_baseline;
   logic pre_cor, pre_unc;
   logic win_cor, win_unc;
+  logic scrub_cor, scrub_unc;
 
   logic signed [SidxW-1:0] pass_age;  // periods since the trigger of the offered pass
 
@@ -66,6 +79,10 @@ module lh_ring
   );
 
   // BANKS
+  // The writer and the scrub write-back share one write data bus, so a write-back waits for a
+  // cycle in which no bank is written.
+  assign wdata = wr_valid ? wr_code : fix_code;
+
   for (genvar c = 0; c < NumCh; c++) begin : g_bank
     logic [NumReaders-1:0] req;
 
@@ -76,15 +93,18 @@ module lh_ring
     lh_ring_bank #(
         .NumReaders(NumReaders)
     ) u_bank (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .wr_valid_i(wr_valid && (wr_ch == ChW'(c))),
-        .wr_addr_i (wr_addr),
-        .wr_code_i (wr_code),
-        .rd_req_i  (req),
-        .rd_addr_i (rd_addr),
-        .rd_gnt_o  (bank_gnt[c]),
-        .rdata_o   (rdata[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .wr_valid_i (wr_valid && (wr_ch == ChW'(c))),
+        .wr_addr_i  (wr_addr),
+        .wdata_i    (wdata),
+        .rd_req_i   (req),
+        .rd_addr_i  (rd_addr),
+        .rd_gnt_o   (bank_gnt[c]),
+        .fix_valid_i(fix_valid && !wr_valid && (fix_ch == ChW'(c))),
+        .fix_addr_i (fix_addr),
+        .fix_gnt_o  (bank_fix_gnt[c]),
+        .rdata_o    (rdata[c])
     );
   end
 
@@ -94,6 +114,10 @@ module lh_ring
       for (int c = 0; c < NumCh; c++) begin
         if (rd_ch[r] == ChW'(c)) rd_gnt[r] = bank_gnt[c][r];
       end
+    end
+    fix_gnt = 1'b0;
+    for (int c = 0; c < NumCh; c++) begin
+      if (fix_ch == ChW'(c)) fix_gnt = bank_fix_gnt[c];
     end
   end
 
@@ -139,20 +163,45 @@ module lh_ring
       .unc_o         (win_unc)
   );
 
+  // BACKGROUND SCRUB
+  lh_ring_scrub #(
+      .Interval(ScrubInterval)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_valid_i (wr_valid),
+      .wr_ch_i    (wr_ch),
+      .wr_addr_i  (wr_addr),
+      .rd_req_o   (rd_req[ReaderScrub]),
+      .rd_ch_o    (rd_ch[ReaderScrub]),
+      .rd_addr_o  (rd_addr[ReaderScrub]),
+      .rd_gnt_i   (rd_gnt[ReaderScrub]),
+      .rdata_i    (rdata),
+      .fix_valid_o(fix_valid),
+      .fix_ch_o   (fix_ch),
+      .fix_addr_o (fix_addr),
+      .fix_code_o (fix_code),
+      .fix_gnt_i  (fix_gnt),
+      .cor_o      (scrub_cor),
+      .unc_o      (scrub_unc)
+  );
+
   // ERROR PULSES
-  lh_ring_pulse u_cor (
+  lh_ring_pulse #(
+      .Sources(3)
+  ) u_cor (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (win_cor),
-      .b_i    (pre_cor),
+      .hit_i  ({scrub_cor, pre_cor, win_cor}),
       .pulse_o(cor_o)
   );
 
-  lh_ring_pulse u_unc (
+  lh_ring_pulse #(
+      .Sources(3)
+  ) u_unc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .a_i    (win_unc),
-      .b_i    (pre_unc),
+      .hit_i  ({scrub_unc, pre_unc, win_unc}),
       .pulse_o(unc_o)
   );
 
@@ -162,6 +211,7 @@ module lh_ring
   `LH_ASSERT(RingWindowComplete, pass_valid_i |-> (pass_age >= int'(WinLen - WinPre)), clk_i,
              rst_ni)
   `LH_ASSERT(RingWindowIntact, pass_valid_i |-> (pass_age < int'(DeadlineLag)), clk_i, rst_ni)
+  `LH_ASSERT(RingFixAlone, fix_gnt |-> !wr_valid, clk_i, rst_ni)
   `LH_ASSERT(RingPassChannel, pass_valid_i |-> (pass_i.ch < ChW'(NumCh)), clk_i, rst_ni)
   `LH_ASSERT_HANDSHAKE(RingPassHandshake, pass_valid_i, pass_ready_o, pass_i, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(RingWinValidKnown, win_valid_o, clk_i, rst_ni)

@@ -1,21 +1,24 @@
-// Merges two error pulse sources into one pulse per cycle without losing any.
+// Merges error pulse sources into one pulse per cycle without losing any.
 `include "lh_assert.svh"
 
 module lh_ring_pulse #(
-    parameter int unsigned CountW = 8
+    parameter int unsigned Sources = 2,
+    parameter int unsigned CountW  = 8
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic a_i,
-    input  logic b_i,
-    output logic pulse_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic [Sources-1:0] hit_i,
+    output logic               pulse_o
 );
 
   logic [CountW-1:0] pending_q;
   logic [  CountW:0] total;
   logic              pulse_q;
 
-  assign total = (CountW + 1)'(pending_q) + (CountW + 1)'(a_i) + (CountW + 1)'(b_i);
+  always_comb begin
+    total = (CountW + 1)'(pending_q);
+    for (int s = 0; s < Sources; s++) total = total + (CountW + 1)'(hit_i[s]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

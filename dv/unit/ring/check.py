@@ -8,6 +8,8 @@ MASK32 = (1 << 32) - 1
 WORDS = 1024
 PRE_WORDS = 128
 WIN_WORDS = 512
+SCRUB_INTERVAL = 5  # as set by tb_ring
+LOSS = 6  # an error found this close before a reset may lose its pulse
 
 # (64,57) EXTENDED HAMMING
 # Bit 0 is the overall parity, check bit k is at bit 2^k, and data bit j at the j-th position
@@ -57,6 +59,111 @@ def lanes_of(data):
     return [signed(data >> (14 * l), 14) for l in range(4)], (data >> 56) & 1
 
 
+def kind_of(code):
+    _, cor, unc = decode(code)
+    return "single" if cor else "double" if unc else "clean"
+
+
+class ScrubModel:
+    """The scrub as the ring note states it. Visits start at least SCRUB_INTERVAL cycles apart,
+    and never before the previous one ends, in address order with the channel counting fastest. A
+    word outside its ring's written span is skipped. A covered word is read at the lowest port
+    priority, and a single error is written back from three cycles after the read, again at the
+    lowest priority and only in a cycle without a ring write, unless the writer wrote the word in
+    between."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.state = "wait"
+        self.timer = SCRUB_INTERVAL - 1
+        self.ch = 0
+        self.addr = 0
+        self.first = [0] * NUM_CH
+        self.span = [0] * NUM_CH
+        self.cancel = False
+        self.code = None
+        self.read_cycle = None
+        self.visit_start = None
+
+    def covered(self, ch, addr):
+        return ((addr - self.first[ch]) & (WORDS - 1)) < self.span[ch]
+
+    def note_write(self, ch, addr):
+        if self.span[ch] == 0:
+            self.first[ch] = addr
+            self.span[ch] = 1
+        else:
+            off = (addr - self.first[ch]) & (WORDS - 1)
+            if off >= self.span[ch]:
+                self.span[ch] = off + 1
+
+    def step(self, cyc, mem, busy, writer_word):
+        """One cycle. Returns a dict of what the scrub does in it."""
+        out = {}
+        st = self.state
+        take = st == "wait" and self.timer == 0
+        done = False
+        nxt = st
+        ch, addr = self.ch, self.addr
+        if st == "wait":
+            if take:
+                if self.covered(ch, addr):
+                    nxt = "read"
+                    self.visit_start = cyc + 1
+                else:
+                    done = True
+                    out["skip"] = (ch, addr)
+        elif st == "read":
+            out["request"] = (ch, addr, int(not busy(ch)))
+            if not busy(ch):
+                self.code = mem[ch].get(addr)
+                self.read_cycle = cyc
+                out["read"] = (ch, addr, self.code)
+                nxt = "return"
+        elif st == "return":
+            nxt = "check"
+        elif st == "check":
+            kind = kind_of(self.code)
+            out["found"] = kind
+            if kind == "single":
+                nxt = "fix"
+            else:
+                done = True
+        elif st == "fix":
+            if self.cancel:
+                out["cancel"] = (ch, addr, self.read_cycle)
+                done = True
+            elif not busy(ch) and writer_word is None:
+                data = decode(self.code)[0]
+                out["fix"] = (ch, addr, encode(data), self.read_cycle)
+                done = True
+
+        if st == "read":
+            self.cancel = False
+        elif writer_word == (ch, addr):
+            self.cancel = True
+        if take:
+            self.timer = SCRUB_INTERVAL - 1
+        elif self.timer:
+            self.timer -= 1
+        if done:
+            if st != "wait":
+                out["visit"] = cyc - self.visit_start + 1
+            self.state = "wait"
+            if self.ch == NUM_CH - 1:
+                self.ch = 0
+                self.addr = (self.addr + 1) & (WORDS - 1)
+                if self.addr == 0:
+                    out["walk"] = True
+            else:
+                self.ch += 1
+        else:
+            self.state = nxt
+        return out
+
+
 class Failure:
     def __init__(self):
         self.count = 0
@@ -80,7 +187,7 @@ def main():
     run = Path(sys.argv[1])
     fail = Failure()
     need = ["stim.txt", "passes.txt", "flips.txt", "beats.txt", "stats.txt", "accepts.txt",
-            "offers.txt", "events.txt"]
+            "offers.txt", "events.txt", "access.txt", "writes.txt", "stalls.txt", "dump.txt"]
     for name in need:
         if not (run / name).exists():
             print("check: %s missing" % name)
@@ -93,15 +200,35 @@ def main():
     stats = read_rows(run / "stats.txt", lambda r: [int(x) for x in r])
     offers = read_rows(run / "offers.txt", lambda r: [int(x) for x in r])
     events = read_rows(run / "events.txt", lambda r: (int(r[0]), r[1]))
+    access = read_rows(run / "access.txt", lambda r: (int(r[0]), r[1], int(r[2]), int(r[3]),
+                                                      int(r[4])))
+    ram_writes = read_rows(run / "writes.txt", lambda r: (int(r[0]), int(r[1]), int(r[2]),
+                                                          int(r[3], 16)))
+    stalls = dict(read_rows(run / "stalls.txt", lambda r: (int(r[0]), int(r[1]))))
+    dump = read_rows(run / "dump.txt", lambda r: (int(r[0]), int(r[1]), int(r[2], 16)))
     n_passes = len(read_rows(run / "passes.txt", lambda r: r))
     if len(accepts) != n_passes:
         fail("%d of %d passes accepted" % (len(accepts), n_passes))
 
-    # WRITER MODEL
-    # Stimulus line i is sampled by rising edge i + 1. A flip lands before the edge of its cycle.
+    # ROWS AND CYCLES
+    # Stimulus line i is row i + 1. Without waits row r is sampled by rising edge r. A row that
+    # waited for a scrub read is applied as many cycles later as it waited, with idle cycles
+    # between. Flips are keyed by row and land before the edge of its cycle.
+    cycle_of_row = [0] * (len(stim) + 1)
+    cyc = 0
+    for r in range(1, len(stim) + 1):
+        cyc += 1 + stalls.get(r, 0)
+        cycle_of_row[r] = cyc
+    last_cycle = cyc
+    row_at = {cycle_of_row[i + 1]: i for i in range(len(stim))}
     flips_at = {}
-    for cyc, ch, addr, bit in flips:
-        flips_at.setdefault(cyc, []).append((ch, addr, bit))
+    for row, ch, addr, bit in flips:
+        flips_at.setdefault(cycle_of_row[row], []).append((ch, addr, bit))
+    requests_at = {}
+    for cyc, kind, ch, addr, gnt in access:
+        requests_at.setdefault(cyc, []).append((kind, ch, addr, gnt))
+
+    # WRITER, PASS READ AND SCRUB MODEL
     mem = [dict() for _ in range(NUM_CH)]
     lane = [[0] * 4 for _ in range(NUM_CH)]
     sat_of_word = [dict() for _ in range(NUM_CH)]
@@ -110,8 +237,22 @@ def main():
     accept_cycles = {a[0] for a in accepts}
     expect_ovr = []
     reset_cycles = []
-    for i, (rst_n, valid, ch, sidx, sample, sat, lock_valid, lock) in enumerate(stim):
-        cyc = i + 1
+    scrub = ScrubModel()
+    exp_writes = []  # (cycle, ch, addr, code) of the writer and of the scrub write-backs
+    exp_scrub_req = []
+    found = []  # (cycle, "cor" or "unc") of every error a read or a write-back deals with
+    walks = []
+    walk_start = None
+    longest_visit = 0
+    cover = dict(skipped_bad=0, scrubbed_then_clean=0, cancel=0, fix_then_rewrite=0,
+                 double_kept=0, read_before_fix=0)
+    scrubbed = set()  # words written back since their last flip or write
+    double_seen = set()  # words the scrub found with a double error
+    pending_fix = None  # word read by the scrub, waiting for its write-back
+    last_fix = {}  # word -> cycle of its last write-back
+    n_fix = 0
+    # The testbench releases reset one edge before its cycle 1, so the model starts at cycle 0.
+    for cyc in range(0, last_cycle + 1):
         for fch, addr, bit in flips_at.get(cyc, []):
             mem[fch][addr] = mem[fch].get(addr, None)
             if mem[fch][addr] is None:
@@ -119,27 +260,111 @@ def main():
                 mem[fch][addr] = 0
             mem[fch][addr] ^= 1 << bit
             word_touch[fch].setdefault(addr, []).append(cyc)
+            scrubbed.discard((fch, addr))
+            double_seen.discard((fch, addr))
         if cyc in accept_cycles:
             snapshots[cyc] = [dict(m) for m in mem]
+        i = row_at.get(cyc)
+        rst_n, valid, ch, sidx, sample, sat, lock_valid, lock = \
+            stim[i][:8] if i is not None else (1, 0, 0, 0, 0, 0, 0, 0)
         if not rst_n:
             reset_cycles.append(cyc)
             lane = [[0] * 4 for _ in range(NUM_CH)]
             sat_of_word = [dict() for _ in range(NUM_CH)]
+            scrub.reset()
+            pending_fix = None
+            walk_start = None
             continue
-        if not valid:
-            continue
-        l = sidx & 3
-        key = sidx >> 2
-        lane[ch][l] = sample
-        sat_of_word[ch][key] = sat_of_word[ch].get(key, 0) | sat
-        if l == 3:
-            data = sum(lane[ch][k] << (14 * k) for k in range(4)) | (sat_of_word[ch].pop(key) << 56)
-            addr = key & (WORDS - 1)
-            mem[ch][addr] = encode(data)
-            word_touch[ch].setdefault(addr, []).append(cyc)
-            diff = (sidx - lock) & MASK32
-            if lock_valid and diff < (1 << 31) and diff >= 4096:
-                expect_ovr.append(cyc + 1)
+
+        # writer word of this cycle, written at the edge after every read
+        write = None
+        if valid:
+            l = sidx & 3
+            key = sidx >> 2
+            lane[ch][l] = sample
+            sat_of_word[ch][key] = sat_of_word[ch].get(key, 0) | sat
+            if l == 3:
+                data = sum(lane[ch][k] << (14 * k) for k in range(4)) | \
+                    (sat_of_word[ch].pop(key) << 56)
+                write = (ch, key & (WORDS - 1), encode(data))
+                diff = (sidx - lock) & MASK32
+                if lock_valid and diff < (1 << 31) and diff >= 4096:
+                    expect_ovr.append(cyc + 1)
+
+        # pass reads, decoded as the word stands at their edge
+        busy_ch = set()
+        if write:
+            busy_ch.add(write[0])
+        for kind, rch, raddr, gnt in requests_at.get(cyc, []):
+            if kind in "wp":
+                busy_ch.add(rch)
+                if gnt:
+                    code = mem[rch].get(raddr)
+                    if code is None:
+                        fail("%s read of unwritten word %d of channel %d" % (kind, raddr, rch))
+                        continue
+                    k = kind_of(code)
+                    if k == "single":
+                        found.append((cyc, "cor"))
+                    elif k == "double":
+                        found.append((cyc, "unc"))
+                        if (rch, raddr) in double_seen:
+                            cover["double_kept"] += 1
+                    elif (rch, raddr) in scrubbed:
+                        cover["scrubbed_then_clean"] += 1
+                        scrubbed.discard((rch, raddr))
+                    if pending_fix == (rch, raddr) and k == "single":
+                        cover["read_before_fix"] += 1
+
+        # scrub
+        if walk_start is None:
+            walk_start = cyc
+        out = scrub.step(cyc, mem, lambda c: c in busy_ch, write[:2] if write else None)
+        if "skip" in out:
+            sch, saddr = out["skip"]
+            code = mem[sch].get(saddr)
+            if code is not None and kind_of(code) != "clean":
+                cover["skipped_bad"] += 1
+        if "request" in out:
+            exp_scrub_req.append((cyc, "s") + out["request"])
+        if "read" in out:
+            sch, saddr, code = out["read"]
+            if code is None:
+                fail("scrub read of unwritten word %d of channel %d" % (saddr, sch))
+            pending_fix = (sch, saddr)
+        if out.get("found") == "double":
+            found.append((cyc, "unc"))
+            double_seen.add(pending_fix)
+        if out.get("found") in ("clean", "double"):
+            pending_fix = None
+        if "cancel" in out:
+            cover["cancel"] += 1
+            pending_fix = None
+        if "fix" in out:
+            sch, saddr, code, _ = out["fix"]
+            found.append((cyc, "cor"))
+            exp_writes.append((cyc, sch, saddr, code))
+            mem[sch][saddr] = code
+            scrubbed.add((sch, saddr))
+            last_fix[(sch, saddr)] = cyc
+            n_fix += 1
+            pending_fix = None
+        if "visit" in out:
+            longest_visit = max(longest_visit, out["visit"])
+        if "walk" in out:
+            walks.append(cyc - walk_start + 1)
+            walk_start = cyc + 1
+
+        if write:
+            wch, waddr, code = write
+            mem[wch][waddr] = code
+            exp_writes.append((cyc, wch, waddr, code))
+            word_touch[wch].setdefault(waddr, []).append(cyc)
+            scrub.note_write(wch, waddr)
+            scrubbed.discard((wch, waddr))
+            double_seen.discard((wch, waddr))
+            if cyc - last_fix.get((wch, waddr), -99) <= 5:
+                cover["fix_then_rewrite"] += 1
 
     # OVERRUN
     got_ovr = [c for c, k in events if k == "ovr"]
@@ -165,7 +390,6 @@ def main():
             cur = []
     if cur:
         fail("%d beats after the last frame" % len(cur))
-    exp_cor = exp_unc = 0
     idle = []
     after_frame = []
     prev_last = None
@@ -223,10 +447,6 @@ def main():
         if bad:
             fail("pass %d: %d wrong beats" % (n, bad))
 
-        for data_cor_unc in (words[:PRE_WORDS], words):
-            exp_cor += sum(1 for _, c, _ in data_cor_unc if c)
-            exp_unc += sum(1 for _, _, u in data_cor_unc if u)
-
         if si >= len(stats):
             fail("pass %d: no status" % n)
         else:
@@ -260,12 +480,66 @@ def main():
     if si != len(stats):
         fail("%d status pulses without a pass" % (len(stats) - si))
 
+    # PASS READ ADDRESSES
+    # Each pass reads its 128 baseline words and its 512 window words in order. Only a pass cut
+    # by a reset may stop short.
+    for kind, count in (("p", PRE_WORDS), ("w", WIN_WORDS)):
+        got = [(c, ch, a) for c, k, ch, a, g in access if k == kind and g]
+        gi = 0
+        for n, (acc_cyc, _, ch, t) in enumerate(accepts):
+            first = ((t - 512) >> 2) & (WORDS - 1)
+            block = [(ch, (first + j) & (WORDS - 1)) for j in range(count)]
+            cut = min([r for r in reset_cycles if r > acc_cyc], default=last_cycle + 1)
+            seen = []
+            while gi < len(got) and len(seen) < count and got[gi][0] < cut:
+                seen.append(got[gi][1:])
+                gi += 1
+            if seen != block[:len(seen)] or (len(seen) < count and cut > last_cycle):
+                fail("pass %d: %s reads %d words, not its own %d" % (n, kind, len(seen), count))
+        if gi != len(got):
+            fail("%d %s reads outside every pass" % (len(got) - gi, kind))
+
+    # SCRUB
+    got_scrub_req = [a for a in access if a[1] == "s"]
+    if got_scrub_req != exp_scrub_req:
+        n = next((k for k, (g, e) in enumerate(zip(got_scrub_req, exp_scrub_req)) if g != e),
+                 min(len(got_scrub_req), len(exp_scrub_req)))
+        fail("scrub requests differ from request %d of %d: got %s expected %s"
+             % (n, len(exp_scrub_req), got_scrub_req[n:n + 2], exp_scrub_req[n:n + 2]))
+    if sorted(ram_writes) != sorted(exp_writes):
+        extra = sorted(set(ram_writes) - set(exp_writes))[:4]
+        missing = sorted(set(exp_writes) - set(ram_writes))[:4]
+        fail("RAM writes: %d extra %s, %d missing %s"
+             % (len(set(ram_writes) - set(exp_writes)), extra,
+                len(set(exp_writes) - set(ram_writes)), missing))
+    bad = [(c, a) for c, a, code in dump if a in mem[c] and mem[c][a] != code]
+    if bad:
+        fail("%d RAM words differ from the model at the end, first %s" % (len(bad), bad[:4]))
+    print("check: scrub %d reads, %d write-backs, walks of %s cycles, longest visit %d cycles"
+          % (sum(1 for a in got_scrub_req if a[4]), n_fix, walks, longest_visit))
+    for name, count in cover.items():
+        print("check: scrub case %-20s %d" % (name, count))
+        if count == 0:
+            fail("scrub case %s not covered" % name)
+
     # ERROR PULSES
-    got_cor = sum(1 for _, k in events if k == "cor")
-    got_unc = sum(1 for _, k in events if k == "unc")
-    if (got_cor, got_unc) != (exp_cor, exp_unc):
-        fail("cor %d unc %d, expected %d %d" % (got_cor, got_unc, exp_cor, exp_unc))
-    print("check: cor %d unc %d overrun %d" % (got_cor, got_unc, len(got_ovr)))
+    # Pulses are compared between resets. An error found just before a reset may lose its pulse.
+    bounds = sorted(set(reset_cycles)) + [last_cycle + LOSS + 1]
+    start = 0
+    total = {"cor": [0, 0, 0], "unc": [0, 0, 0]}
+    for end in bounds:
+        for k in ("cor", "unc"):
+            got = sum(1 for c, e in events if e == k and start < c < end)
+            sure = sum(1 for c, e in found if e == k and start < c < end - LOSS)
+            maybe = sum(1 for c, e in found if e == k and end - LOSS <= c < end)
+            if not sure <= got <= sure + maybe:
+                fail("%s pulses %d in cycles %d to %d, expected %d to %d"
+                     % (k, got, start + 1, end - 1, sure, sure + maybe))
+            total[k] = [total[k][0] + got, total[k][1] + sure, total[k][2] + maybe]
+        start = end
+    print("check: cor %d unc %d overrun %d (expected cor %d unc %d, %d near a reset)"
+          % (total["cor"][0], total["unc"][0], len(got_ovr), total["cor"][1], total["unc"][1],
+             total["cor"][2] + total["unc"][2]))
 
     # LATENCY
     if not idle or not after_frame:

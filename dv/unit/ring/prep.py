@@ -12,6 +12,7 @@ T1 = (S0 + 510) & MASK32  # first window starts at the partly written word of S0
 PERIODS = 7760
 
 rng = np.random.default_rng(20260)
+seg_rng = np.random.default_rng(20261)
 
 
 def word_of(s):
@@ -56,6 +57,75 @@ def channel_sat():
     sat[3, period_of(16 + 1536)] = True
     sat[4, period_of(8 + 1535)] = True  # last window word
     return sat
+
+
+# SCRUB SEGMENT
+# After a reset the writer starts at word 400 with 12-cycle periods, 48 cycles a word, and the
+# scrub starts at word 0 with 60 cycles an address. In its first walk the scrub skips words 0 to
+# 399, which the writer reaches later, and reads words 400 to 1023 behind the writer. The events
+# below are placed with margins of several hundred cycles against these rates.
+SEG_S0 = 1600
+SEG_LEN = NUM_CH  # a beat in every cycle
+SEG_CANCEL_WORDS = [404 + 8 * i for i in range(12)]
+
+
+def scrub_segment(base):
+    """Rows, flips, passes and holds of the scrub segment, with rows counted from base."""
+    rows = [[1, 0, 0, 0, 0, 0, 0]] * 2 + [[0, 0, 0, 0, 0, 0, 0]] * 3
+    r0 = base + len(rows)  # row index of the first period
+    last_word = SEG_CANCEL_WORDS[-1]
+    periods = 4096 + 4 * (last_word - 400) + 240
+    lane3 = {}  # (ch, period) -> row index of the lane-3 beat
+    for p in range(periods):
+        order = [0] + [int(c) for c in seg_rng.permutation(np.arange(1, NUM_CH))]
+        sidx = SEG_S0 + p
+        for ch in order:
+            sample = int(seg_rng.integers(-8192, 8192)) & 0x3FFF
+            sat = int(seg_rng.random() < 2e-3)
+            if sidx & 3 == 3:
+                lane3[(ch, p)] = r0 + len(rows) - 5
+            rows.append([1, 1, ch, sidx, sample, sat, 0])
+    rows += [[1, 0, 0, 0, 0, 0, 0]] * 800
+
+    def row_of(p):
+        return r0 + SEG_LEN * p + 1  # rows are counted from 1 by the testbench
+
+    def bits(n):
+        return [int(b) for b in seg_rng.choice(64, n, replace=False)]
+
+    flips = []
+    # never written since this reset: the scrub must skip these words
+    for ch in range(NUM_CH):
+        for w in range(100 + 7 * ch, 381, 47):
+            for b in bits(1 + (w // 47) % 2):
+                flips.append((r0 + 51, ch, w, b))
+    # channel 3: some words scrubbed before its pass reads them, some read first
+    for w in range(410, 581, 10):
+        flips.append((row_of(1000), 3, w, bits(1)[0]))
+    flips += [(row_of(1000), 3, 475, b) for b in bits(2)]
+    for w in range(650, 901, 25):
+        flips.append((row_of(2500), 3, w, bits(1)[0]))
+    flips += [(row_of(2500), 3, 760, b) for b in bits(2)]
+    # channel 6: the window reader waits on word 728 for the scrub
+    flips.append((row_of(3000), 6, 728, bits(1)[0]))
+    passes = [(row_of(3000), 3, 2112), (row_of(3400), 6, 3392)]
+    holds = [(row_of(3400), 6, 728)]
+
+    # Cancellation. The writer waits at the lane-3 beat of each word until the scrub reads it,
+    # then writes it 1 to 5 cycles later. The first wait lasts until the second walk arrives.
+    syncs = {}
+    chans = [0, 1, 2, 3, 4, 5, 7, 8, 9, 10, 11, 0]
+    for i, w in enumerate(SEG_CANCEL_WORDS):
+        ch = chans[i]
+        delay = i % 5
+        kind = 2 if i == 5 else 0 if i == 6 else 1
+        for b in bits(kind):
+            flips.append((row_of(3800), ch, w, b))
+        p = 4096 + 4 * (w - 400) + 3
+        syncs[lane3[(ch, p)]] = (1 << 24) | (delay << 16) | (ch << 10) | w
+    for i in range(len(rows)):
+        rows[i] = rows[i] + [syncs.get(r0 - 5 + i, 0)]
+    return rows, flips, passes, holds
 
 
 def main():
@@ -124,9 +194,12 @@ def main():
         lock[cyc:cyc + seg, 1] = (cur - diff) & MASK32
         cyc += seg
 
+    seg_rows, seg_flips, seg_passes, seg_holds = scrub_segment(n_cyc)
     with open(out_dir / "stim.txt", "w") as f:
         for i, row in enumerate(cycles):
-            f.write("%x %x %x %08x %04x %x %x %08x\n" % (*row, lock[i, 0], lock[i, 1]))
+            f.write("%x %x %x %08x %04x %x %x %08x 0\n" % (*row, lock[i, 0], lock[i, 1]))
+        for row in seg_rows:
+            f.write("%x %x %x %08x %04x %x %x 00000000 %x\n" % tuple(row))
 
     # PASSES
     # batch 1: one event on all channels around the ring wrap, then the last channel again
@@ -146,6 +219,7 @@ def main():
     passes.append((reset_cycle + 3, 7, 8))  # first cycle after reset
     passes.append((reset_cycle + 3, 8, 16))
     passes.append((period_cycle[7700], 9, 1160))  # window holds the word cut by reset
+    passes += seg_passes
     with open(out_dir / "passes.txt", "w") as f:
         for i, (cyc0, ch, t) in enumerate(passes):
             f.write("%x %x %x %08x\n" % (cyc0, i & 3, ch, t))
@@ -192,10 +266,14 @@ def main():
             continue
         used.add((p[1], w))
         flips.append((f2, p[1], w, int(rng.integers(0, 64))))
+    flips += seg_flips
     with open(out_dir / "flips.txt", "w") as f:
         for cyc0, ch, w, b in flips:
             f.write("%x %x %x %x\n" % (cyc0, ch, w, b))
-    print("prep: %d cycles, %d passes, %d flips" % (n_cyc, len(passes), len(flips)))
+    with open(out_dir / "holds.txt", "w") as f:
+        for r, ch, w in seg_holds:
+            f.write("%x %x %x\n" % (r, ch, w))
+    print("prep: %d rows, %d passes, %d flips" % (n_cyc + len(seg_rows), len(passes), len(flips)))
 
 
 if __name__ == "__main__":

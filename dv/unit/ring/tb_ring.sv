@@ -5,7 +5,10 @@ module tb_ring;
   import lh_pkg::*;
 
   localparam int unsigned MaxPasses = 64;
-  localparam int unsigned MaxFlips = 512;
+  localparam int unsigned MaxFlips = 1024;
+  localparam int unsigned MaxHolds = 8;
+  localparam int unsigned ScrubInterval = 5;  // short, so that a walk fits the run
+  localparam int unsigned MaxStall = 200000;
 
   logic clk;
   logic rst_n;
@@ -34,7 +37,9 @@ module tb_ring;
     #5;
   end
 
-  lh_ring u_dut (
+  lh_ring #(
+      .ScrubInterval(ScrubInterval)
+  ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .smp_valid_i (smp_valid),
@@ -55,18 +60,36 @@ module tb_ring;
       .unc_o       (unc)
   );
 
+  // RAM PORT PROBES
+  logic [NumCh-1:0] ram_write;
+  logic [RingAddrW-1:0] ram_addr[NumCh];
+  logic [RingCodeW-1:0] ram_wdata[NumCh];
+
+  for (genvar c = 0; c < NumCh; c++) begin : g_probe
+    assign ram_write[c] = u_dut.g_bank[c].u_bank.u_ram.req_i && u_dut.g_bank[c].u_bank.u_ram.we_i;
+    assign ram_addr[c]  = u_dut.g_bank[c].u_bank.u_ram.addr_i;
+    assign ram_wdata[c] = u_dut.g_bank[c].u_bank.u_ram.wdata_i;
+  end
+
   // STIMULUS FILES
+  // Flips, passes and window holds are keyed by stimulus row. A row may ask to wait for a scrub
+  // read first, so rows and cycles part once the first such row is reached.
   int stim_fd, beats_fd, stats_fd, accepts_fd, offers_fd, events_fd;
-  int pass_cycle[MaxPasses];
+  int access_fd, writes_fd, stalls_fd, dump_fd;
+  int pass_row[MaxPasses];
   int pass_id[MaxPasses];
   int pass_ch[MaxPasses];
   logic [SidxW-1:0] pass_t[MaxPasses];
   int num_passes;
-  int flip_cycle[MaxFlips];
+  int flip_row[MaxFlips];
   int flip_ch[MaxFlips];
   int flip_addr[MaxFlips];
   int flip_index[MaxFlips];
   int num_flips;
+  int hold_row[MaxHolds];
+  int hold_ch[MaxHolds];
+  int hold_addr[MaxHolds];
+  int num_holds;
 
   task automatic load_lists();
     int fd;
@@ -78,10 +101,10 @@ module tb_ring;
     while ($fscanf(
         fd, "%h %h %h %h", a, b, c, d
     ) == 4) begin
-      pass_cycle[num_passes] = a;
-      pass_id[num_passes] = b;
-      pass_ch[num_passes] = c;
-      pass_t[num_passes] = d;
+      pass_row[num_passes] = a;
+      pass_id[num_passes]  = b;
+      pass_ch[num_passes]  = c;
+      pass_t[num_passes]   = d;
       num_passes++;
     end
     $fclose(fd);
@@ -91,11 +114,23 @@ module tb_ring;
     while ($fscanf(
         fd, "%h %h %h %h", a, b, c, d
     ) == 4) begin
-      flip_cycle[num_flips] = a;
+      flip_row[num_flips] = a;
       flip_ch[num_flips] = b;
       flip_addr[num_flips] = c;
       flip_index[num_flips] = int'(d);
       num_flips++;
+    end
+    $fclose(fd);
+    fd = $fopen("holds.txt", "r");
+    if (fd == 0) $fatal(1, "holds.txt missing");
+    num_holds = 0;
+    while ($fscanf(
+        fd, "%h %h %h", a, b, c
+    ) == 3) begin
+      hold_row[num_holds]  = a;
+      hold_ch[num_holds]   = b;
+      hold_addr[num_holds] = c;
+      num_holds++;
     end
     $fclose(fd);
   endtask
@@ -119,12 +154,43 @@ module tb_ring;
     endcase
   endtask
 
+  function automatic logic [RingCodeW-1:0] peek(input int ch, input int addr);
+    case (ch)
+      0: return u_dut.g_bank[0].u_bank.u_ram.u_model.peek(addr);
+      1: return u_dut.g_bank[1].u_bank.u_ram.u_model.peek(addr);
+      2: return u_dut.g_bank[2].u_bank.u_ram.u_model.peek(addr);
+      3: return u_dut.g_bank[3].u_bank.u_ram.u_model.peek(addr);
+      4: return u_dut.g_bank[4].u_bank.u_ram.u_model.peek(addr);
+      5: return u_dut.g_bank[5].u_bank.u_ram.u_model.peek(addr);
+      6: return u_dut.g_bank[6].u_bank.u_ram.u_model.peek(addr);
+      7: return u_dut.g_bank[7].u_bank.u_ram.u_model.peek(addr);
+      8: return u_dut.g_bank[8].u_bank.u_ram.u_model.peek(addr);
+      9: return u_dut.g_bank[9].u_bank.u_ram.u_model.peek(addr);
+      10: return u_dut.g_bank[10].u_bank.u_ram.u_model.peek(addr);
+      11: return u_dut.g_bank[11].u_bank.u_ram.u_model.peek(addr);
+      default: return '0;
+    endcase
+  endfunction
+
   // DRIVER AND MONITOR
   // Inputs change on the falling edge. Outputs are logged a step later with the number of the
   // rising edge that samples them.
   int cycle;
+  int row;
   int next_pass;
   int next_flip;
+  int next_hold;
+  bit have_row;
+  bit sync_wait;
+  int sync_ch;
+  int sync_addr;
+  int sync_delay;
+  int stall;
+  bit ready_hold;
+  bit ready_kick;
+  int ready_ch;
+  int ready_addr;
+  bit scrub_read;
   bit in_frame;
   bit offered;
   int gaps;
@@ -144,6 +210,7 @@ module tb_ring;
     logic [ChW-1:0] r_ch;
     logic [SampleW-1:0] r_sample;
     logic [SidxW-1:0] r_sidx, r_lock;
+    logic [31:0] r_sync;
     rst_n = 1'b0;
     smp_valid = 1'b0;
     smp = '0;
@@ -160,10 +227,21 @@ module tb_ring;
     accepts_fd = $fopen("accepts.txt", "w");
     offers_fd = $fopen("offers.txt", "w");
     events_fd = $fopen("events.txt", "w");
+    access_fd = $fopen("access.txt", "w");
+    writes_fd = $fopen("writes.txt", "w");
+    stalls_fd = $fopen("stalls.txt", "w");
     if (stim_fd == 0) $fatal(1, "stim.txt missing");
     cycle = 0;
+    row = 0;
     next_pass = 0;
     next_flip = 0;
+    next_hold = 0;
+    have_row = 0;
+    sync_wait = 0;
+    sync_delay = 0;
+    stall = 0;
+    ready_hold = 0;
+    ready_kick = 0;
     in_frame = 0;
     offered = 0;
     taken = 0;
@@ -182,35 +260,63 @@ module tb_ring;
     forever begin
       @(negedge clk);
       cycle++;
-      if ($fscanf(
-              stim_fd,
-              "%h %h %h %h %h %h %h %h",
-              r_rst,
-              r_valid,
-              r_ch,
-              r_sidx,
-              r_sample,
-              r_sat,
-              r_lock_valid,
-              r_lock
-          ) != 8) begin
-        break;
+      if (!have_row) begin
+        if ($fscanf(
+                stim_fd,
+                "%h %h %h %h %h %h %h %h %h",
+                r_rst,
+                r_valid,
+                r_ch,
+                r_sidx,
+                r_sample,
+                r_sat,
+                r_lock_valid,
+                r_lock,
+                r_sync
+            ) != 9) begin
+          break;
+        end
+        have_row = 1;
+        if (r_sync[24]) begin
+          sync_wait  = 1;
+          sync_delay = int'(r_sync[19:16]);
+          sync_ch    = int'(r_sync[13:10]);
+          sync_addr  = int'(r_sync[9:0]);
+        end
       end
 
-      // inputs of this cycle
-      rst_n = r_rst;
-      smp_valid = r_valid;
-      smp.ch = r_ch;
-      smp.sidx = r_sidx;
-      smp.sample = r_sample;
-      smp.sat = r_sat;
-      if (r_valid && r_ch == 0) now = r_sidx;
-      lock_valid = r_lock_valid;
-      lock_sidx  = r_lock;
+      if (sync_wait || sync_delay != 0) begin
+        // idle cycle while a row waits for its scrub read
+        smp_valid = 1'b0;
+        stall++;
+        if (!sync_wait) sync_delay--;
+        if (stall > MaxStall) $fatal(1, "tb_ring: row %0d waits too long for its scrub read", row);
+      end else begin
+        // inputs of this cycle
+        have_row = 0;
+        row++;
+        if (stall != 0) $fwrite(stalls_fd, "%0d %0d\n", row, stall);
+        stall = 0;
+        rst_n = r_rst;
+        smp_valid = r_valid;
+        smp.ch = r_ch;
+        smp.sidx = r_sidx;
+        smp.sample = r_sample;
+        smp.sat = r_sat;
+        if (r_valid && r_ch == 0) now = r_sidx;
+        lock_valid = r_lock_valid;
+        lock_sidx  = r_lock;
 
-      while (next_flip < num_flips && flip_cycle[next_flip] == cycle) begin
-        flip(flip_ch[next_flip], flip_addr[next_flip], flip_index[next_flip]);
-        next_flip++;
+        while (next_flip < num_flips && flip_row[next_flip] == row) begin
+          flip(flip_ch[next_flip], flip_addr[next_flip], flip_index[next_flip]);
+          next_flip++;
+        end
+        while (next_hold < num_holds && hold_row[next_hold] == row) begin
+          ready_hold = 1;
+          ready_ch   = hold_ch[next_hold];
+          ready_addr = hold_addr[next_hold];
+          next_hold++;
+        end
       end
 
       if (taken) pass_valid = 1'b0;
@@ -219,7 +325,7 @@ module tb_ring;
         pass_valid = 1'b0;
         in_frame = 0;
         offered = 0;
-      end else if (!pass_valid && next_pass < num_passes && cycle >= pass_cycle[next_pass]) begin
+      end else if (!pass_valid && next_pass < num_passes && row >= pass_row[next_pass]) begin
         pass_valid = 1'b1;
         pass.id = PassIdW'(pass_id[next_pass]);
         pass.ch = ChW'(pass_ch[next_pass]);
@@ -232,6 +338,9 @@ module tb_ring;
         hold_until = cycle + 2000;
       end
       win_ready = in_frame || (cycle >= hold_until && $urandom_range(0, 3) == 0);
+      // A held frame starts in the cycle after the scrub reads the word its reader waits for.
+      if (ready_hold && !in_frame) win_ready = 1'b0;
+      if (ready_kick) win_ready = 1'b1;
 
       #1;
       if (pass_valid && pass_ready) begin
@@ -245,8 +354,9 @@ module tb_ring;
       end
       if (in_frame && !win_valid) gaps++;
       if (win_valid && win_ready) begin
+        ready_kick = 0;
         x_even = win.x_even;
-        x_odd  = win.x_odd;
+        x_odd = win.x_odd;
         $fwrite(beats_fd, "%0d %0d %0d %0d %0d\n", cycle, win.id, win.last, x_even, x_odd);
         beats++;
         in_frame = !win.last;
@@ -263,6 +373,34 @@ module tb_ring;
           u_dut.u_win.rd_ch_o == u_dut.u_pre.rd_ch_o) begin
         pre_blocked++;
       end
+      // port accesses for the model
+      if (u_dut.u_win.rd_req_o) begin
+        $fwrite(access_fd, "%0d w %0d %0d %0d\n", cycle, u_dut.u_win.rd_ch_o,
+                u_dut.u_win.rd_addr_o, u_dut.u_win.rd_gnt_i);
+      end
+      if (u_dut.u_pre.rd_req_o) begin
+        $fwrite(access_fd, "%0d p %0d %0d %0d\n", cycle, u_dut.u_pre.rd_ch_o,
+                u_dut.u_pre.rd_addr_o, u_dut.u_pre.rd_gnt_i);
+      end
+      if (u_dut.u_scrub.rd_req_o) begin
+        $fwrite(access_fd, "%0d s %0d %0d %0d\n", cycle, u_dut.u_scrub.rd_ch_o,
+                u_dut.u_scrub.rd_addr_o, u_dut.u_scrub.rd_gnt_i);
+      end
+      for (int c = 0; c < NumCh; c++) begin
+        if (ram_write[c])
+          $fwrite(writes_fd, "%0d %0d %0d %h\n", cycle, c, ram_addr[c], ram_wdata[c]);
+      end
+      scrub_read = u_dut.u_scrub.rd_req_o && u_dut.u_scrub.rd_gnt_i;
+      if (sync_wait && scrub_read && u_dut.u_scrub.rd_ch_o == ChW'(sync_ch) &&
+          u_dut.u_scrub.rd_addr_o == RingAddrW'(sync_addr)) begin
+        sync_wait = 0;
+      end
+      if (ready_hold && scrub_read && u_dut.u_scrub.rd_ch_o == ChW'(ready_ch) &&
+          u_dut.u_scrub.rd_addr_o == RingAddrW'(ready_addr)) begin
+        ready_hold = 0;
+        ready_kick = 1;
+      end
+
       if (cor) $fwrite(events_fd, "%0d cor\n", cycle);
       if (unc) $fwrite(events_fd, "%0d unc\n", cycle);
       if (overrun) $fwrite(events_fd, "%0d ovr\n", cycle);
@@ -273,6 +411,14 @@ module tb_ring;
     $fclose(accepts_fd);
     $fclose(offers_fd);
     $fclose(events_fd);
+    $fclose(access_fd);
+    $fclose(writes_fd);
+    $fclose(stalls_fd);
+    dump_fd = $fopen("dump.txt", "w");
+    for (int c = 0; c < NumCh; c++) begin
+      for (int a = 0; a < RingWords; a++) $fwrite(dump_fd, "%0d %0d %h\n", c, a, peek(c, a));
+    end
+    $fclose(dump_fd);
     if (next_pass != num_passes) begin
       $display("tb_ring: only %0d of %0d passes accepted", next_pass, num_passes);
       errors++;
@@ -281,8 +427,12 @@ module tb_ring;
       $display("tb_ring: %0d gap cycles inside frames", gaps);
       errors++;
     end
-    $display("tb_ring: %0d cycles, %0d passes, %0d beats, %0d flips", cycle, next_pass, beats,
-             next_flip);
+    if (ready_hold) begin
+      $display("tb_ring: a window hold never saw its scrub read");
+      errors++;
+    end
+    $display("tb_ring: %0d cycles, %0d rows, %0d passes, %0d beats, %0d flips", cycle, row,
+             next_pass, beats, next_flip);
     $display("tb_ring: window reads held by a write %0d, pre-reads held by the window %0d",
              win_blocked, pre_blocked);
     if (win_blocked == 0 || pre_blocked == 0) begin

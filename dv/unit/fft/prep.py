@@ -1,0 +1,118 @@
+import pathlib
+import sys
+
+import numpy as np
+
+N2 = 2048
+X_MIN, X_MAX = -(1 << 14), (1 << 14) - 1
+
+
+def pulse_window(rng, amplitude, baseline, noise, rise=12.5, fall=250.0, start=540):
+    n = np.arange(N2)
+    t = np.maximum(n - start, 0)
+    shape = np.where(n >= start, np.exp(-t / fall) - np.exp(-t / rise), 0.0)
+    samples = baseline + amplitude * shape / shape.max() + rng.normal(0, noise, N2)
+    samples = np.clip(np.rint(samples), -(1 << 13), (1 << 13) - 1).astype(np.int64)
+    base = int(samples[:512].sum()) >> 9
+    return samples - base
+
+
+def make_windows(rng):
+    cases = []
+    cases.append(("pulse", pulse_window(rng, 3000, -6000, 4)))
+    cases.append(("pulse_small", pulse_window(rng, 40, 2000, 3)))
+    cases.append(("tiny", rng.integers(-1, 2, N2)))
+    cases.append(("single_lsb", np.eye(1, N2, 777, dtype=np.int64)[0]))
+    cases.append(("zeros", np.zeros(N2, dtype=np.int64)))
+    cases.append(("full_square", np.where((np.arange(N2) // 64) % 2 == 0, X_MAX, X_MIN)))
+    cases.append(("full_random", rng.integers(X_MIN, X_MAX + 1, N2)))
+    cases.append(("noise", np.rint(rng.normal(0, 300, N2)).astype(np.int64)))
+    cases.append(("impulse_full", np.eye(1, N2, 0, dtype=np.int64)[0] * X_MIN))
+    cases.append(("dc_full", np.full(N2, X_MAX, dtype=np.int64)))
+    cases.append(("tone", np.rint(16000 * np.cos(2 * np.pi * 300.25 * np.arange(N2) / N2)).astype(np.int64)))
+    cases.append(("pulse_fast", pulse_window(rng, 8000, 0, 10, rise=2.0, fall=30.0)))
+    cases.append(("nyquist", np.where(np.arange(N2) % 2 == 0, X_MAX, X_MIN)))
+    cases.append(("pulse_noisy", pulse_window(rng, 500, 100, 40)))
+    cases.append(("tiny_neg", -np.ones(N2, dtype=np.int64)))
+    cases.append(("noise_small", np.rint(rng.normal(0, 3, N2)).astype(np.int64)))
+    # This tone rounds a stage-pair output up to 2^17, so the normalizer saturates.
+    tone = 10152 * np.cos(2 * np.pi * (727 * np.arange(N2) + 1189) / N2)
+    cases.append(("tone_sat", np.rint(tone).astype(np.int64)))
+    # With the first filter set this frame saturates in the inverse stage pair 5.
+    noise = np.random.default_rng(744373763).normal(0, 512, N2)
+    cases.append(("noise_sat", np.clip(np.rint(noise), X_MIN, X_MAX).astype(np.int64)))
+    for k in rng.choice(np.arange(1, 14), 4, replace=False):
+        noise = np.rint(rng.normal(0, 2.0**k, N2) + 2.0**k * np.sin(np.arange(N2) / 37.0))
+        cases.append((f"noise_2^{k}", np.clip(noise, X_MIN, X_MAX).astype(np.int64)))
+    for name, x in cases:
+        assert x.shape == (N2,) and x.min() >= X_MIN and x.max() <= X_MAX, name
+    return cases
+
+
+def make_filters(rng):
+    n = np.arange(N2)
+    t = np.maximum(n - 512, 0)
+    template = np.where(n >= 512, np.exp(-t / 250.0) - np.exp(-t / 12.5), 0.0)
+    spec = np.conj(np.fft.rfft(template))
+    h0 = 60000 * spec / np.abs(spec).max()
+    h1 = rng.integers(-2000, 2001, N2 // 2 + 1) + 1j * rng.integers(-2000, 2001, N2 // 2 + 1)
+    sets = []
+    for h, h_exp in ((h0, -8), (h1, 0)):
+        h_re = np.rint(h.real).astype(np.int64)
+        h_im = np.rint(h.imag).astype(np.int64)
+        h_re[0] = 0
+        h_im[0] = 0
+        h_im[-1] = 0
+        sets.append((h_re, h_im, h_exp))
+    return sets
+
+
+def main():
+    build = pathlib.Path(sys.argv[1])
+    rng = np.random.default_rng(20261220)
+    cases = make_windows(rng)
+    filters = make_filters(rng)
+
+    # Events as (passes, idle cycles before the first command). The first event meets an idle
+    # pipeline, the others follow at once or after a short gap.
+    events = [(1, 0), (12, 9000), (1, 0), (3, 400), (4, 0), (6, 0)]
+    reset_cycle = 52000  # inside the four-pass event
+    n_pass = sum(k for k, _ in events)
+    # The reset drops passes 17 to 20, so they repeat earlier cases.
+    order = list(range(18)) + [0, 1, 2] + [18, 19, 20, 21, 17, 11]
+    assert len(order) == n_pass
+    hsel = [(i // 3) % 2 for i in range(n_pass)]
+    # Two passes get a long hold from the filter late in their split, within the budget.
+    burst = [160 if i in (6, 19) else 0 for i in range(n_pass)]
+    # Pass 23 gets its window only after the products of pass 22 have started to return, so it
+    # must wait for the inverse of pass 22. Zero keeps the random pre-read.
+    pre_read = [4000 if i == 23 else 0 for i in range(n_pass)]
+
+    lines = [f"{n_pass} {len(events)} {reset_cycle}"]
+    lines += [f"{k} {gap}" for k, gap in events]
+    lines.append(f"{len(filters)}")
+    for h_re, h_im, h_exp in filters:
+        lines.append(f"{h_exp}")
+        lines += [f"{a} {b}" for a, b in zip(h_re, h_im)]
+    for p in range(n_pass):
+        x = cases[order[p]][1]
+        lines.append(f"{hsel[p]} {burst[p]} {pre_read[p]}")
+        lines += [f"{a} {b}" for a, b in zip(x[0::2], x[1::2])]
+    (build / "cases.txt").write_text("\n".join(lines) + "\n")
+
+    np.savez(
+        build / "cases.npz",
+        x=np.array([cases[o][1] for o in order]),
+        names=np.array([cases[o][0] for o in order]),
+        hsel=np.array(hsel),
+        h_re=np.array([f[0] for f in filters]),
+        h_im=np.array([f[1] for f in filters]),
+        h_exp=np.array([f[2] for f in filters]),
+        events=np.array(events),
+        pre_read=np.array(pre_read),
+        reset_cycle=reset_cycle,
+    )
+
+
+if __name__ == "__main__":
+    main()

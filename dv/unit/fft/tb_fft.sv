@@ -1,0 +1,394 @@
+// Unit testbench of lh_fft with stand-ins for the ring, the scheduler and lh_of.
+
+module tb_fft;
+  import lh_pkg::*;
+
+  localparam int unsigned MaxPass = 64;
+  localparam int unsigned MaxEvent = 16;
+  localparam int unsigned MaxItems = MaxPass * NumBins;
+  localparam int unsigned PreReadMin = 130;
+  localparam int unsigned PreReadMax = 260;
+  localparam longint unsigned OfLatency = 6;  // xbin beat to its product
+  localparam longint unsigned RefineCycles = 1100;  // last inverse output to the lh_of result
+  localparam int unsigned BurstBin = 1000;  // bin the filter may hold for a long time
+  localparam longint unsigned ResetCycles = 4;
+  localparam longint unsigned Timeout = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT
+  logic win_valid;
+  logic win_ready;
+  lh_win_beat_t win;
+  logic xbin_valid;
+  logic xbin_ready;
+  lh_xbin_t xbin;
+  logic ybin_valid;
+  logic ybin_ready;
+  lh_ybin_t ybin;
+  logic ysmp_valid;
+  lh_ysmp_t ysmp;
+
+  lh_fft dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .win_valid_i(win_valid),
+      .win_ready_o(win_ready),
+      .win_i(win),
+      .xbin_valid_o(xbin_valid),
+      .xbin_ready_i(xbin_ready),
+      .xbin_o(xbin),
+      .ybin_valid_i(ybin_valid),
+      .ybin_ready_o(ybin_ready),
+      .ybin_i(ybin),
+      .ysmp_valid_o(ysmp_valid),
+      .ysmp_o(ysmp)
+  );
+
+  // CASES
+  int n_pass, n_event, n_hset;
+  longint unsigned reset_cycle;  // cycle of the reset in mid-traffic, 0 for none
+  int event_passes[MaxEvent];
+  int event_gap[MaxEvent];
+  int event_first[MaxEvent];
+  int pass_hsel[MaxPass];
+  int pass_burst[MaxPass];  // cycles the filter holds bin BurstBin of the pass
+  int pass_pre_read[MaxPass];  // fixed pre-read time, 0 for a random one
+  int x_even[MaxPass][FftN];
+  int x_odd[MaxPass][FftN];
+  int h_exp[2];
+  int h_re[2][NumBins];
+  int h_im[2][NumBins];
+  int errors = 0;
+
+  task automatic load_cases();
+    int fd, code, first;
+    fd = $fopen("cases.txt", "r");
+    if (fd == 0) $fatal(1, "cases.txt missing");
+    code  = $fscanf(fd, "%d %d %d", n_pass, n_event, reset_cycle);
+    first = 0;
+    for (int e = 0; e < n_event; e++) begin
+      code = $fscanf(fd, "%d %d", event_passes[e], event_gap[e]);
+      event_first[e] = first;
+      first += event_passes[e];
+    end
+    code = $fscanf(fd, "%d", n_hset);
+    for (int s = 0; s < n_hset; s++) begin
+      code = $fscanf(fd, "%d", h_exp[s]);
+      for (int k = 0; k < NumBins; k++) code = $fscanf(fd, "%d %d", h_re[s][k], h_im[s][k]);
+    end
+    for (int p = 0; p < n_pass; p++) begin
+      code = $fscanf(fd, "%d %d %d", pass_hsel[p], pass_burst[p], pass_pre_read[p]);
+      for (int m = 0; m < FftN; m++) code = $fscanf(fd, "%d %d", x_even[p][m], x_odd[p][m]);
+    end
+    $fclose(fd);
+    if (code != 2 || first != n_pass) $fatal(1, "cases.txt malformed");
+  endtask
+
+  // Every state that feeds a DUT input changes by nonblocking assignment, so the DUT and the
+  // stand-ins sample the same values at a clock edge.
+  longint unsigned cycle = 0;
+  logic mid_reset = 1'b0;  // the reset in mid-traffic is under way
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // SCHEDULER AND RING STAND-IN
+  // A command is taken when the pre-read slot is free. The pre-read takes 130 to 260 cycles,
+  // and the window streams as soon as the stream slot is free and lh_fft takes it. After the
+  // reset in mid-traffic every unfinished pass is dropped and the next window is offered in
+  // the first cycle after the reset.
+  longint unsigned cmd_cycle[MaxPass];
+  longint unsigned first_beat_cycle[MaxPass];
+  longint unsigned last_x_cycle[MaxPass];
+  longint unsigned last_y_cycle[MaxPass];
+  bit aborted[MaxPass];
+  int next_cmd = 0;
+  int cur_event = 0;
+  longint unsigned event_ready_cycle = 0;
+  int pre_pass = -1;
+  longint unsigned pre_done_cycle = 0;
+  int stream_pass = -1;
+  int beat = 0;
+  int restart_pass = 0;  // first pass commanded after the reset
+  bit restarted = 1'b0;
+  int done_passes = 0;  // passes whose inverse output is complete
+
+  always_comb begin
+    win_valid = (stream_pass >= 0);
+    win = '0;
+    if (stream_pass >= 0) begin
+      win.id = PassIdW'(stream_pass);
+      win.last = (beat == FftN - 1);
+      win.x_even = DiffW'(x_even[stream_pass][beat]);
+      win.x_odd = DiffW'(x_odd[stream_pass][beat]);
+    end
+  end
+
+  always @(posedge clk) begin
+    int stream_next, beat_next;
+    stream_next = stream_pass;
+    beat_next   = beat;
+    if (!rst_n && mid_reset && !restarted) begin
+      restarted = 1'b1;
+      for (int p = done_passes; p < next_cmd; p++) aborted[p] = 1'b1;
+      pre_pass = -1;
+      restart_pass = next_cmd;
+      stream_next = next_cmd;
+      beat_next = 0;
+      cmd_cycle[next_cmd] = cycle + ResetCycles;
+      next_cmd++;
+    end else if (rst_n) begin
+      restarted = 1'b0;
+      if (win_valid && win_ready) begin
+        if (beat == 0) first_beat_cycle[stream_pass] = cycle;
+        if (beat == FftN - 1) begin
+          stream_next = -1;
+          beat_next   = 0;
+        end else begin
+          beat_next = beat + 1;
+        end
+      end
+      if (stream_next < 0 && pre_pass >= 0 && cycle >= pre_done_cycle) begin
+        stream_next = pre_pass;
+        pre_pass = -1;
+      end
+      if (pre_pass < 0 && next_cmd < n_pass && cycle >= event_ready_cycle) begin
+        pre_pass = next_cmd;
+        pre_done_cycle = cycle + longint'($urandom_range(PreReadMax, PreReadMin));
+        if (pass_pre_read[next_cmd] != 0)
+          pre_done_cycle = cycle + longint'(pass_pre_read[next_cmd]);
+        cmd_cycle[next_cmd] = cycle;
+        next_cmd++;
+        if (next_cmd == event_first[cur_event] + event_passes[cur_event]) begin
+          cur_event++;
+          if (cur_event < n_event) event_ready_cycle = cycle + longint'(event_gap[cur_event]);
+        end
+      end
+    end
+    stream_pass <= stream_next;
+    beat <= beat_next;
+  end
+
+  // FILTER STAND-IN
+  // Products leave OfLatency cycles after their X beat. The filter holds the first bin of a
+  // pass until the check buffer of the pass two earlier is free, 1,100 cycles after that
+  // pass's last inverse output, holds bin BurstBin for the pass's burst, and drops ready at
+  // random in one cycle out of sixteen.
+  lh_ybin_t y_beat[MaxItems];
+  longint unsigned y_due[MaxItems];
+  int y_head = 0;
+  int y_tail = 0;
+  int x_frame = 0;
+  int x_bin_count = 0;
+  longint unsigned burst_end = 0;
+  logic buffer_free;
+  logic burst_free;
+  logic random_ready = 1'b0;
+  int stall_count = 0;
+  int stall_max = 0;
+  int x_fd, y_fd;
+
+  function automatic longint rhe16(input longint v);
+    longint f, r;
+    f = v >>> 16;
+    r = v - (f <<< 16);
+    if (r > 32768 || (r == 32768 && f[0])) f++;
+    return f;
+  endfunction
+
+  function automatic int expected_bin(input int slot);
+    if (slot % 2 == 0) return slot / 2;
+    return FftN - (slot - 1) / 2;
+  endfunction
+
+  assign buffer_free = (x_bin_count != 0) || (x_frame < restart_pass + 2) ||
+      (last_y_cycle[x_frame-2] != 0 && cycle >= last_y_cycle[x_frame-2] + RefineCycles);
+  assign burst_free = (x_bin_count != BurstBin) || (burst_end != 0 && cycle >= burst_end);
+  assign xbin_ready = rst_n && buffer_free && burst_free && random_ready;
+
+  always @(posedge clk) begin
+    random_ready <= ($urandom_range(15, 0) != 0);
+    if (rst_n && x_bin_count == BurstBin && burst_end == 0) begin
+      burst_end <= cycle + longint'(pass_burst[x_frame]);
+    end else if (x_bin_count != BurstBin) begin
+      burst_end <= 0;
+    end
+    if (!rst_n && mid_reset) begin
+      stall_count = 0;
+    end else if (rst_n && xbin_valid) begin
+      if (!xbin_ready) begin
+        stall_count++;
+      end else if (x_bin_count == NumBins - 1) begin
+        if (stall_count > stall_max) stall_max = stall_count;
+        stall_count = 0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && mid_reset) begin
+      x_frame <= restart_pass;
+      x_bin_count <= 0;
+    end else if (rst_n && xbin_valid && xbin_ready) begin
+      longint xr, xi, hr, hi;
+      int s, k;
+      k = int'(xbin.bin);
+      s = pass_hsel[x_frame];
+      if (k != expected_bin(x_bin_count)) begin
+        $error("pass %0d: bin %0d where %0d was due", x_frame, k, expected_bin(x_bin_count));
+        errors++;
+      end
+      if (xbin.id != PassIdW'(x_frame) || xbin.last != (x_bin_count == NumBins - 1)) begin
+        $error("pass %0d: xbin id or last wrong at bin %0d", x_frame, k);
+        errors++;
+      end
+      $fdisplay(x_fd, "%0d %0d %0d %0d %0d", x_frame, k, int'($signed(xbin.re)), int'($signed
+                (xbin.im)), int'($signed(xbin.exp)));
+
+      xr = longint'(xbin.re);
+      xi = longint'(xbin.im);
+      hr = (k == 0) ? 0 : longint'(h_re[s][k]);
+      hi = (k == 0) ? 0 : longint'(h_im[s][k]);
+      y_beat[y_tail].id = xbin.id;
+      y_beat[y_tail].last = xbin.last;
+      y_beat[y_tail].bin = xbin.bin;
+      y_beat[y_tail].re = YW'(rhe16(xr * hr - xi * hi));
+      y_beat[y_tail].im = YW'(rhe16(xr * hi + xi * hr));
+      y_beat[y_tail].exp = ExpW'(int'(xbin.exp) + h_exp[s] + 16);
+      y_due[y_tail] = cycle + OfLatency;
+      y_tail++;
+
+      if (x_bin_count == NumBins - 1) begin
+        last_x_cycle[x_frame] = cycle;
+        x_bin_count <= 0;
+        x_frame <= x_frame + 1;
+      end else begin
+        x_bin_count <= x_bin_count + 1;
+      end
+    end
+  end
+
+  // A product pushed in this cycle is due later, so the push cannot change ybin at the edge.
+  assign ybin_valid = (y_head != y_tail) && (cycle >= y_due[y_head]);
+  assign ybin = (y_head != y_tail) ? y_beat[y_head] : '0;
+
+  always @(posedge clk) begin
+    if (!rst_n && mid_reset) y_head <= y_tail;
+    else if (rst_n && ybin_valid && ybin_ready) y_head <= y_head + 1;
+  end
+
+  // INVERSE OUTPUT MONITOR
+  int y_frame = 0;
+  int y_count = 0;
+
+  function automatic int bitrev10(input int p);
+    int r = 0;
+    for (int b = 0; b < FftLogN; b++) if (p[b]) r |= 1 << (FftLogN - 1 - b);
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n && mid_reset) begin
+      y_frame = restart_pass;
+      y_count = 0;
+    end else if (rst_n && ysmp_valid) begin
+      if (int'(ysmp.idx) != bitrev10(
+              y_count
+          ) || ysmp.id != PassIdW'(y_frame) || ysmp.last != (y_count == FftN - 1)) begin
+        $error("pass %0d: ysmp %0d has idx %0d id %0d last %0d", y_frame, y_count, ysmp.idx,
+               ysmp.id, ysmp.last);
+        errors++;
+      end
+      $fdisplay(y_fd, "%0d %0d %0d %0d %0d", y_frame, int'(ysmp.idx), int'($signed(ysmp.y_even)),
+                int'($signed(ysmp.y_odd)), int'($signed(ysmp.exp)));
+      if (y_count == FftN - 1) begin
+        last_y_cycle[y_frame] <= cycle;
+        y_count = 0;
+        y_frame++;
+        done_passes = y_frame;
+      end else begin
+        y_count++;
+      end
+    end
+  end
+
+  // REORDER RELEASE SLACK
+  // Cycles between the split's last read of the reorder buffer and the next frame's first bin.
+  longint unsigned release_cycle = 0;
+  longint slack_min = 1 << 30;
+  logic split_active_prev = 1'b0;
+
+  always @(posedge clk) begin
+    split_active_prev <= dut.u_split.active_q;
+    if (rst_n) begin
+      if (split_active_prev && !dut.u_split.active_q) release_cycle = cycle;
+      if (dut.u_split.wr_valid && dut.u_split.wr_tag_i.idx == '0 && release_cycle != 0) begin
+        if (longint'(cycle - release_cycle) < slack_min) begin
+          slack_min = longint'(cycle - release_cycle);
+        end
+      end
+    end else begin
+      release_cycle = 0;
+    end
+  end
+
+  // QUIET PORTS IN RESET
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1 && (win_ready || ybin_ready || xbin_valid || ysmp_valid)) begin
+      $error("a port is active in reset");
+      errors++;
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int t_fd;
+    load_cases();
+    x_fd = $fopen("xbin.txt", "w");
+    y_fd = $fopen("ysmp.txt", "w");
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    event_ready_cycle = cycle + longint'(event_gap[0]);
+
+    if (reset_cycle != 0) begin
+      while (cycle < reset_cycle) @(negedge clk);
+      mid_reset = 1'b1;
+      rst_n = 1'b0;
+      repeat (int'(ResetCycles)) @(negedge clk);
+      rst_n = 1'b1;
+      mid_reset = 1'b0;
+      @(posedge clk);
+      if (!win_ready) begin
+        $error("window beat in the first cycle after reset not taken");
+        errors++;
+      end
+    end
+
+    while (y_frame < n_pass && cycle < Timeout) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (y_frame < n_pass) begin
+      $error("timeout with %0d of %0d passes out", y_frame, n_pass);
+      errors++;
+    end
+    if (y_head != y_tail) begin
+      $error("%0d products left over", y_tail - y_head);
+      errors++;
+    end
+
+    t_fd = $fopen("timing.txt", "w");
+    for (int p = 0; p < y_frame; p++) begin
+      $fdisplay(t_fd, "%0d %0d %0d %0d %0d %0d", p, cmd_cycle[p], first_beat_cycle[p],
+                last_x_cycle[p], last_y_cycle[p] + RefineCycles, aborted[p]);
+    end
+    $fclose(t_fd);
+    $fclose(x_fd);
+    $fclose(y_fd);
+    $display("largest xbin hold in one frame %0d cycles, least reorder release slack %0d cycles",
+             stall_max, slack_min);
+    if (errors == 0) $display("TB PASS %0d passes, %0d cycles", y_frame, cycle);
+    else $display("TB FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,105 @@
+// Shared transform pipeline for the forward real transform and its inverse.
+`include "lh_assert.svh"
+
+module lh_fft
+  import lh_pkg::*;
+  import lh_fft_arith_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         win_valid_i,
+    output logic         win_ready_o,
+    input  lh_win_beat_t win_i,
+    output logic         xbin_valid_o,
+    input  logic         xbin_ready_i,
+    output lh_xbin_t     xbin_o,
+    input  logic         ybin_valid_i,
+    output logic         ybin_ready_o,
+    input  lh_ybin_t     ybin_i,
+    output logic         ysmp_valid_o,
+    output lh_ysmp_t     ysmp_o
+);
+
+  localparam int unsigned NumPairs = 5;
+
+  // INPUT
+  logic inv_started;
+  logic inv_full;
+  logic inv_read;
+  logic signed [FftW-1:0] inv_re, inv_im;
+  lh_fft_tag_t inv_tag;
+  logic split_start;
+  logic signed [FftW-1:0] pipe_re, pipe_im;
+  lh_fft_tag_t pipe_tag;
+  logic signed [FftW-1:0] fwd_re, fwd_im;
+  lh_fft_tag_t fwd_tag;
+
+  lh_fft_input u_input (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .win_valid_i(win_valid_i),
+      .win_ready_o(win_ready_o),
+      .win_i(win_i),
+      .inv_started_i(inv_started),
+      .inv_full_i(inv_full),
+      .inv_read_o(inv_read),
+      .inv_re_i(inv_re),
+      .inv_im_i(inv_im),
+      .inv_tag_i(inv_tag),
+      .split_start_i(split_start),
+      .pipe_re_o(pipe_re),
+      .pipe_im_o(pipe_im),
+      .pipe_tag_o(pipe_tag)
+  );
+
+  // PIPELINE
+  lh_fft_pipe #(
+      .NumPairs(NumPairs)
+  ) u_pipe (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_re_i(pipe_re),
+      .in_im_i(pipe_im),
+      .in_tag_i(pipe_tag),
+      .fwd_re_o(fwd_re),
+      .fwd_im_o(fwd_im),
+      .fwd_tag_o(fwd_tag),
+      .ysmp_valid_o(ysmp_valid_o),
+      .ysmp_o(ysmp_o)
+  );
+
+  // REORDER AND SPLIT
+  lh_fft_split u_split (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wr_re_i(fwd_re),
+      .wr_im_i(fwd_im),
+      .wr_tag_i(fwd_tag),
+      .xbin_valid_o(xbin_valid_o),
+      .xbin_ready_i(xbin_ready_i),
+      .xbin_o(xbin_o),
+      .start_o(split_start)
+  );
+
+  // INVERSE SPLIT
+  lh_fft_isplit u_isplit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .ybin_valid_i(ybin_valid_i),
+      .ybin_ready_o(ybin_ready_o),
+      .ybin_i(ybin_i),
+      .started_o(inv_started),
+      .full_o(inv_full),
+      .read_i(inv_read),
+      .out_re_o(inv_re),
+      .out_im_o(inv_im),
+      .out_tag_o(inv_tag)
+  );
+
+  `LH_ASSERT_HANDSHAKE(XbinStable, xbin_valid_o, xbin_ready_i, xbin_o, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(XbinValidKnown, xbin_valid_o, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(YsmpValidKnown, ysmp_valid_o, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(YsmpKnown, ysmp_valid_o ? ysmp_o : '0, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(XbinKnown, xbin_valid_o ? xbin_o : '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,112 @@
+// Input scheduler of the transform pipeline.
+`include "lh_assert.svh"
+
+module lh_fft_input
+  import lh_pkg::*;
+  import lh_fft_arith_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    win_valid_i,
+    output logic                    win_ready_o,
+    input  lh_win_beat_t            win_i,
+    input  logic                    inv_started_i,
+    input  logic                    inv_full_i,
+    output logic                    inv_read_o,
+    input  logic signed  [FftW-1:0] inv_re_i,
+    input  logic signed  [FftW-1:0] inv_im_i,
+    input  lh_fft_tag_t             inv_tag_i,
+    input  logic                    split_start_i,  // a frame entered the split
+    output logic signed  [FftW-1:0] pipe_re_o,
+    output logic signed  [FftW-1:0] pipe_im_o,
+    output lh_fft_tag_t             pipe_tag_o
+);
+
+  localparam logic signed [ExpW-1:0] InExp = -ExpW'(InShift);
+
+  typedef enum logic [1:0] {
+    InIdle,
+    InForward,
+    InInverse
+  } in_state_e;
+
+  in_state_e state_q;
+  logic [FftLogN-1:0] count_q;
+  logic [1:0] waiting_q;  // forward frames not yet in the split
+  logic fwd_start;
+  logic take;
+  logic inv_last;
+
+  // ADMISSION
+  // A forward frame needs 1,024 free input cycles. An inverse frame is ready only after all
+  // 1,025 products of its fill have arrived, so none may have arrived yet. The frame before
+  // must already be in the split, which then releases the reorder buffer 372 cycles
+  // before this frame's first bin unless the filter holds it back for longer.
+  assign fwd_start = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
+      (waiting_q == '0);
+  assign win_ready_o = rst_ni && (fwd_start || (state_q == InForward));
+  assign take = win_valid_i && win_ready_o;
+  assign inv_read_o = (state_q == InIdle) && inv_full_i;
+  assign inv_last = inv_tag_i.valid && (inv_tag_i.idx == FftLogN'(FftN - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= InIdle;
+      count_q   <= '0;
+      waiting_q <= '0;
+    end else begin
+      unique case (state_q)
+        InIdle: begin
+          if (inv_read_o) state_q <= InInverse;
+          else if (take) state_q <= InForward;
+        end
+        InForward: begin
+          if (take && count_q == FftLogN'(FftN - 1)) state_q <= InIdle;
+        end
+        default: begin
+          if (inv_last) state_q <= InIdle;
+        end
+      endcase
+      if (take) count_q <= count_q + 1'b1;
+
+      if (fwd_start && !split_start_i) waiting_q <= waiting_q + 1'b1;
+      else if (split_start_i && !fwd_start) waiting_q <= waiting_q - 1'b1;
+    end
+  end
+
+  // PIPELINE INPUT
+  logic signed [FftW-1:0] pipe_re_q, pipe_im_q;
+  lh_fft_tag_t pipe_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_tag_q <= '0;
+    end else if (take) begin
+      pipe_tag_q <= '{valid: 1'b1, inv: 1'b0, id: win_i.id, idx: count_q, exp: InExp};
+    end else begin
+      pipe_tag_q <= inv_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      pipe_re_q <= FftW'(win_i.x_even) <<< InShift;
+      pipe_im_q <= FftW'(win_i.x_odd) <<< InShift;
+    end else begin
+      pipe_re_q <= inv_re_i;
+      pipe_im_q <= inv_im_i;
+    end
+  end
+
+  assign pipe_re_o  = pipe_re_q;
+  assign pipe_im_o  = pipe_im_q;
+  assign pipe_tag_o = pipe_tag_q;
+
+  `LH_ASSERT(WinNoGap, (state_q == InForward) |-> win_valid_i, clk_i, rst_ni)
+  `LH_ASSERT(WinLastBeat, take |-> (win_i.last == (count_q == FftLogN'(FftN - 1))), clk_i, rst_ni)
+  `LH_ASSERT(InputOneSource, !(take && inv_tag_i.valid), clk_i, rst_ni)
+  `LH_ASSERT(InverseNotBlocked, (state_q == InForward) |-> !inv_full_i, clk_i, rst_ni)
+  `LH_ASSERT(WaitingBound, waiting_q <= 2'd1, clk_i, rst_ni)
+  `LH_ASSERT(InverseOnlyInInverse, inv_tag_i.valid |-> (state_q == InInverse), clk_i, rst_ni)
+
+endmodule

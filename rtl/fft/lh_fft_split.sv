@@ -1,0 +1,296 @@
+// Reorder buffer and real split of a forward frame, delivered in bin pair order.
+`include "lh_assert.svh"
+
+module lh_fft_split
+  import lh_pkg::*;
+  import lh_fft_arith_pkg::*;
+  import lh_fft_angle_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic signed [FftW-1:0] wr_re_i,       // forward pipeline output
+    input  logic signed [FftW-1:0] wr_im_i,
+    input  lh_fft_tag_t            wr_tag_i,
+    output logic                   xbin_valid_o,
+    input  logic                   xbin_ready_i,
+    output lh_xbin_t               xbin_o,
+    output logic                   start_o        // a frame enters the split
+);
+
+  localparam int unsigned BankDepth = FftN / 2;
+  localparam int unsigned BankAddrW = FftLogN - 1;
+  localparam int unsigned WordW = 2 * FftW + ExpW;
+  localparam int unsigned Slots = NumBins;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned PairW = FftLogN;
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  localparam int unsigned PipeDepth = 6;  // issue to FIFO push
+  localparam int unsigned AlignMax = 31;
+  localparam int unsigned FW = FftW + 1;  // Fe and Fo
+  localparam int unsigned ProdW = FW + TwW + 1;
+  localparam int unsigned SumW = ProdW + 1;
+  localparam int unsigned WideW = 2 * HelpW;
+
+  typedef struct packed {
+    logic signed [FftW-1:0] re;
+    logic signed [FftW-1:0] im;
+    logic signed [ExpW-1:0] exp;
+  } bin_word_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BinW-1:0] bin;
+    logic last;
+  } out_slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic even;
+    logic [BinW-1:0] bin;
+    logic last;
+  } slot_t;
+
+  // WRITE SIDE
+  logic [FftLogN-1:0] wr_bin;
+  logic wr_bank1;
+  bin_word_t wr_word;
+  logic signed [ExpW-1:0] max_exp_q;
+  logic signed [ExpW-1:0] frame_max;
+  logic frame_done;
+  logic wr_valid;
+
+  assign wr_valid = wr_tag_i.valid && !wr_tag_i.inv;
+
+  assign wr_bin = bitrev10(wr_tag_i.idx);
+  assign wr_bank1 = wr_bin[FftLogN-1];
+  assign wr_word = '{re: wr_re_i, im: wr_im_i, exp: wr_tag_i.exp};
+  assign frame_max = (wr_tag_i.idx == '0 || wr_tag_i.exp > max_exp_q) ? wr_tag_i.exp : max_exp_q;
+  assign frame_done = wr_valid && (wr_tag_i.idx == FftLogN'(FftN - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_exp_q <= '0;
+    end else if (wr_valid) begin
+      max_exp_q <= frame_max;
+    end
+  end
+
+  // SLOT ISSUE
+  logic active_q;
+  logic [SlotW-1:0] slot_q;
+  logic signed [ExpW-1:0] split_exp_q;
+  logic [PassIdW-1:0] split_id_q;
+  logic issue;
+  logic [FifoCountW-1:0] fifo_count;
+  logic [$clog2(PipeDepth+1)-1:0] inflight_q;
+  logic push;
+  slot_t issue_slot;
+  logic [PairW-1:0] issue_pair;
+
+  assign issue = active_q && (32'(fifo_count) + 32'(inflight_q) < FifoDepth);
+  assign issue_pair = PairW'(slot_q >> 1);
+  assign issue_slot.valid = issue;
+  assign issue_slot.even = !slot_q[0];
+  assign issue_slot.bin = slot_q[0] ? BinW'(FftN - 32'(issue_pair)) : BinW'(issue_pair);
+  assign issue_slot.last = (slot_q == SlotW'(Slots - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= 1'b0;
+      slot_q      <= '0;
+      split_exp_q <= '0;
+      split_id_q  <= '0;
+      inflight_q  <= '0;
+    end else begin
+      if (frame_done) begin
+        active_q    <= 1'b1;
+        slot_q      <= '0;
+        split_exp_q <= frame_max;
+        split_id_q  <= wr_tag_i.id;
+      end else if (issue) begin
+        slot_q <= slot_q + 1'b1;
+        if (issue_slot.last) active_q <= 1'b0;
+      end
+      inflight_q <= inflight_q + issue - push;
+    end
+  end
+
+  assign start_o = frame_done;
+
+  // BANKS
+  // Bank 0 holds bins 0 to 511 and bank 1 bins 512 to 1023, so the two bins of a pair are
+  // always in different banks and one cycle reads both.
+  logic rd0_en, rd1_en;
+  logic [BankAddrW-1:0] rd0_addr, rd1_addr;
+  bin_word_t rd0_word, rd1_word;
+
+  assign rd0_en   = issue && issue_slot.even && (issue_pair < PairW'(BankDepth));
+  assign rd1_en   = issue && issue_slot.even && (issue_pair != '0);
+  assign rd0_addr = issue_pair[BankAddrW-1:0];
+  assign rd1_addr = BankAddrW'(PairW'(BankDepth) - issue_pair);
+
+  lh_ram_2p #(
+      .Depth(BankDepth),
+      .Width(WordW)
+  ) u_bank0 (
+      .clk_i(clk_i),
+      .wr_en_i(wr_valid && !wr_bank1),
+      .wr_addr_i(wr_bin[BankAddrW-1:0]),
+      .wr_data_i(wr_word),
+      .rd_en_i(rd0_en),
+      .rd_addr_i(rd0_addr),
+      .rd_data_o(rd0_word)
+  );
+
+  lh_ram_2p #(
+      .Depth(BankDepth),
+      .Width(WordW)
+  ) u_bank1 (
+      .clk_i(clk_i),
+      .wr_en_i(wr_valid && wr_bank1),
+      .wr_addr_i(wr_bin[BankAddrW-1:0]),
+      .wr_data_i(wr_word),
+      .rd_en_i(rd1_en),
+      .rd_addr_i(rd1_addr),
+      .rd_data_o(rd1_word)
+  );
+
+  // ALIGN
+  slot_t s1_q, s2_q;
+  logic [PairW-1:0] s1_pair_q;
+  out_slot_t s3_q, s4_q, s5_q, s6_q;
+  logic signed [FftW-1:0] zk_re_q, zk_im_q, zm_re_q, zm_im_q;
+  bin_word_t k_word, m_word;
+
+  function automatic logic signed [FftW-1:0] align(input logic signed [FftW-1:0] v,
+                                                   input logic signed [ExpW-1:0] e);
+    logic signed [ExpW:0] diff;
+    logic [4:0] sh;
+    diff = (ExpW + 1)'(split_exp_q) - (ExpW + 1)'(e);
+    sh   = (diff > (ExpW + 1)'(AlignMax)) ? 5'(AlignMax) : diff[4:0];
+    return FftW'(rhe_var(HelpW'(v), sh));
+  endfunction
+
+  assign k_word = (s1_pair_q == PairW'(BankDepth)) ? rd1_word : rd0_word;
+  assign m_word = (s1_pair_q == '0) ? rd0_word : rd1_word;
+
+  always_ff @(posedge clk_i) begin
+    if (s1_q.valid && s1_q.even) begin
+      zk_re_q <= align(k_word.re, k_word.exp);
+      zk_im_q <= align(k_word.im, k_word.exp);
+      zm_re_q <= align(m_word.re, m_word.exp);
+      zm_im_q <= align(m_word.im, m_word.exp);
+    end
+  end
+
+  // SUM AND DIFFERENCE
+  logic signed [FftW-1:0] a_re, a_im, b_re, b_im;
+  logic signed [FW-1:0] fe_re_q, fe_im_q, fo_re_q, fo_im_q;
+  logic signed [FW:0] fo_sum_q;
+  logic signed [TwW-1:0] cos_w, sin_w;
+  logic signed [TwW-1:0] cos_q, cos_plus_sin_q, cos_minus_sin_q;
+
+  assign a_re  = s2_q.even ? zk_re_q : zm_re_q;
+  assign a_im  = s2_q.even ? zk_im_q : zm_im_q;
+  assign b_re  = s2_q.even ? zm_re_q : zk_re_q;
+  assign b_im  = s2_q.even ? zm_im_q : zk_im_q;
+
+  assign cos_w = tw_cos(11'(s2_q.bin));
+  assign sin_w = tw_sin(11'(s2_q.bin));
+
+  always_ff @(posedge clk_i) begin
+    fe_re_q <= FW'(a_re) + FW'(b_re);
+    fe_im_q <= FW'(a_im) - FW'(b_im);
+    fo_re_q <= FW'(a_re) - FW'(b_re);
+    fo_im_q <= FW'(a_im) + FW'(b_im);
+    fo_sum_q <= (FW + 1)'(a_re) - (FW + 1)'(b_re) + (FW + 1)'(a_im) + (FW + 1)'(b_im);
+    cos_q <= cos_w;
+    cos_plus_sin_q <= cos_w + sin_w;
+    cos_minus_sin_q <= cos_w - sin_w;
+  end
+
+  // TWIDDLE
+  // P = Fo (c - j s) from three products, as in the pipeline twiddle.
+  logic signed [ProdW-1:0] common_q, re_part_q, im_part_q;
+  logic signed [SumW-1:0] p_re_sum, p_im_sum;
+  logic signed [FW-1:0] fe4_re_q, fe4_im_q, fe5_re_q, fe5_im_q;
+  logic signed [XW-1:0] p_re_q, p_im_q;
+  logic signed [XW-1:0] x_re_q, x_im_q;
+
+  assign p_re_sum = SumW'(common_q) - SumW'(re_part_q);
+  assign p_im_sum = SumW'(common_q) - SumW'(im_part_q);
+
+  always_ff @(posedge clk_i) begin
+    common_q <= ProdW'(fo_sum_q) * ProdW'(cos_q);
+    re_part_q <= ProdW'(fo_im_q) * ProdW'(cos_minus_sin_q);
+    im_part_q <= ProdW'(fo_re_q) * ProdW'(cos_plus_sin_q);
+    fe4_re_q <= fe_re_q;
+    fe4_im_q <= fe_im_q;
+    p_re_q <= XW'(rhe_tw(WideW'(p_re_sum)));
+    p_im_q <= XW'(rhe_tw(WideW'(p_im_sum)));
+    fe5_re_q <= fe4_re_q;
+    fe5_im_q <= fe4_im_q;
+    x_re_q <= XW'(fe5_re_q) + p_im_q;
+    x_im_q <= XW'(fe5_im_q) - p_re_q;
+  end
+
+  // SLOT PIPE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s1_pair_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      s4_q <= '0;
+      s5_q <= '0;
+      s6_q <= '0;
+    end else begin
+      s1_q <= issue_slot;
+      s1_pair_q <= issue_pair;
+      s2_q <= s1_q;
+      s3_q <= '{valid: s2_q.valid, bin: s2_q.bin, last: s2_q.last};
+      s4_q <= s3_q;
+      s5_q <= s4_q;
+      s6_q <= s5_q;
+    end
+  end
+
+  // OUTPUT FIFO
+  lh_xbin_t push_bin;
+  logic fifo_in_ready;
+
+  assign push = s6_q.valid;
+  assign push_bin = '{
+          id: split_id_q,
+          last: s6_q.last,
+          bin: s6_q.bin,
+          re: x_re_q,
+          im: x_im_q,
+          exp: split_exp_q - ExpW'(1)
+      };
+
+  lh_fifo #(
+      .Width($bits(lh_xbin_t)),
+      .Depth(FifoDepth)
+  ) u_out_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .in_valid_i(push),
+      .in_ready_o(fifo_in_ready),
+      .in_data_i(push_bin),
+      .out_valid_o(xbin_valid_o),
+      .out_ready_i(xbin_ready_i),
+      .out_data_o(xbin_o),
+      .count_o(fifo_count)
+  );
+
+  `LH_ASSERT(SplitFifoRoom, push |-> fifo_in_ready, clk_i, rst_ni)
+  `LH_ASSERT(SplitInflight, 32'(inflight_q) <= PipeDepth, clk_i, rst_ni)
+  // A forward frame may only reach the buffer once the split has released it.
+  `LH_ASSERT(ReorderReleased, (wr_valid && wr_tag_i.idx == '0) |-> !active_q, clk_i, rst_ni)
+  `LH_ASSERT(ReorderNoOverlap, frame_done |-> !active_q, clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(XbinHold, xbin_valid_o, xbin_ready_i, xbin_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,95 @@
+// Twiddle multiply after a stage pair, each part rounded to nearest even at 16 fraction bits.
+`include "lh_assert.svh"
+
+module lh_fft_twiddle
+  import lh_pkg::*;
+  import lh_fft_arith_pkg::*;
+  import lh_fft_angle_pkg::*;
+#(
+    parameter  int unsigned Span = 1024,    // sub-block length L entering the stage pair
+    parameter  int unsigned InW  = 20,
+    localparam int unsigned OutW = InW + 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic signed [ InW-1:0] in_re_i,
+    input  logic signed [ InW-1:0] in_im_i,
+    input  lh_fft_tag_t            in_tag_i,
+    output logic signed [OutW-1:0] out_re_o,
+    output logic signed [OutW-1:0] out_im_o,
+    output lh_fft_tag_t            out_tag_o
+);
+
+  localparam int unsigned QuarterW = $clog2(Span / 4);
+  localparam int unsigned Step = 2048 / Span;  // angle step of factor 1, in 1/2048 turns
+  localparam int unsigned ProdW = InW + TwW + 1;
+  localparam int unsigned SumW = ProdW + 1;
+  localparam int unsigned WideW = 2 * HelpW;
+
+  logic [QuarterW-1:0] pos;
+  logic [1:0] quarter;
+  logic [1:0] factor;
+  logic [10:0] angle;
+  logic signed [TwW-1:0] cos_w, sin_w;
+
+  logic signed [InW-1:0] a_re_q, a_im_q;
+  logic signed [InW:0] a_sum_q;
+  logic signed [TwW-1:0] cos_q, cos_plus_sin_q, cos_minus_sin_q;
+  logic signed [ProdW-1:0] common_q, re_part_q, im_part_q;
+  logic signed [SumW-1:0] sum_re, sum_im;
+  logic signed [OutW-1:0] out_re_q, out_im_q;
+  lh_fft_tag_t tag_q[3];
+
+  // ANGLE
+  // Quarters 0 to 3 take factors 0, 2, 1 and 3, so bit-reversing the quarter number gives f.
+  assign pos = in_tag_i.idx[QuarterW-1:0];
+  assign quarter = in_tag_i.idx[QuarterW+1:QuarterW];
+  assign factor = {quarter[0], quarter[1]};
+  assign angle = 11'(32'(pos) * 32'(factor) * Step);
+  assign cos_w = tw_cos(angle);
+  assign sin_w = tw_sin(angle);
+
+  // TABLE
+  // |c| + |s| stays below 2^17, so c + s and c - s fit the twiddle width.
+  always_ff @(posedge clk_i) begin
+    a_re_q <= in_re_i;
+    a_im_q <= in_im_i;
+    a_sum_q <= (InW + 1)'(in_re_i) + (InW + 1)'(in_im_i);
+    cos_q <= cos_w;
+    cos_plus_sin_q <= cos_w + sin_w;
+    cos_minus_sin_q <= cos_w - sin_w;
+  end
+
+  // PRODUCTS
+  // Three products give the exact sums of four: c (re + im), im (c - s) and re (c + s).
+  always_ff @(posedge clk_i) begin
+    common_q  <= ProdW'(a_sum_q) * ProdW'(cos_q);
+    re_part_q <= ProdW'(a_im_q) * ProdW'(cos_minus_sin_q);
+    im_part_q <= ProdW'(a_re_q) * ProdW'(cos_plus_sin_q);
+  end
+
+  // ROUND
+  // (re + j im)(c - j s) = (re c + im s) + j (im c - re s)
+  assign sum_re = SumW'(common_q) - SumW'(re_part_q);
+  assign sum_im = SumW'(common_q) - SumW'(im_part_q);
+
+  always_ff @(posedge clk_i) begin
+    out_re_q <= OutW'(rhe_tw(WideW'(sum_re)));
+    out_im_q <= OutW'(rhe_tw(WideW'(sum_im)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '{default: '0};
+    end else begin
+      tag_q[0] <= in_tag_i;
+      tag_q[1] <= tag_q[0];
+      tag_q[2] <= tag_q[1];
+    end
+  end
+
+  assign out_re_o  = out_re_q;
+  assign out_im_o  = out_im_q;
+  assign out_tag_o = tag_q[2];
+
+endmodule
