@@ -410,7 +410,8 @@ The refined index ``n*`` is the candidate with the largest ``S``, the first of
    AMP   = sat(rhe(S(n*), -a), 32)   if a < 0,  sat(S(n*) * 2^a, 32) otherwise,  a = E_X + H_EXP - 11
    DELAY = n* - 512                                                          (16-bit signed)
 
-``AMP`` is ``y[n*]`` with 8 fraction bits in the units set by the channel's ``H``.
+``AMP`` is ``y[n*]`` with 8 fraction bits in the units set by the channel's ``H``. DELAY_WIN
+is taken when the first inverse output of the pass arrives.
 
 Chi-square
 ~~~~~~~~~~
@@ -794,13 +795,14 @@ stored word carries a 51-bit payload. A channel set has 1,028 words:
 
 The set's CRC-32 (the same CRC as the records) runs over the payloads of words 0 to 1026 in
 order, each payload zero-extended to 64 bits and taken as eight bytes, least significant byte
-first. The classifier set has 464 words, its CRC in word 463, and its contents are specified
-with the classifier.
+first. ``H_EXP``, ``J_EXP`` and ``NORM_E`` must lie in -64 to 64, which keeps every exponent of
+the filter within 8 bits. The classifier set has 464 words, its CRC in word 463, and its
+contents are specified with the classifier.
 
 A set is meant to hold ``H(k) = conj(S(k)) / J(k) / norm`` for the channel's pulse template
 ``S`` and noise power ``J``, scaled so that ``y`` at the true delay equals the pulse amplitude,
-with ``H(0) = 1/J(0) = 0`` because bin 0 carries the baseline error. The hardware ignores bin
-0 anyway.
+with ``H(0) = 1/J(0) = 0`` because bin 0 carries the baseline error. The filter never reads word
+0 and takes bin 0 as zero.
 
 Load protocol
 ~~~~~~~~~~~~~

@@ -1,0 +1,662 @@
+// Unit testbench of the optimal filter against the expected values written by prep.py.
+`include "lh_assert.svh"
+
+module tb_of;
+  import lh_pkg::*;
+  import lh_of_pkg::*;
+
+  localparam int unsigned MaxPasses = 64;
+  localparam int unsigned StoreWords = NumCh * ChSetStride;
+  localparam int unsigned TimeoutCycles = 400000;
+  localparam int unsigned ResetPass = 2;  // the mid-traffic reset hits this pass's product
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT
+  logic pass_valid;
+  lh_pass_cmd_t pass;
+  logic [DelayW11-1:0] delay_min, delay_max;
+  logic xbin_valid, xbin_ready;
+  lh_xbin_t xbin;
+  logic ybin_valid, ybin_ready;
+  lh_ybin_t ybin;
+  logic ysmp_valid;
+  lh_ysmp_t ysmp;
+  logic cs_req, cs_gnt, cs_rvalid, cs_rerr;
+  lh_cs_addr_t cs_addr;
+  logic [PayloadW-1:0] cs_rdata;
+  logic res_valid;
+  lh_of_result_t res;
+
+  lh_of dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .pass_valid_i(pass_valid),
+      .pass_i(pass),
+      .delay_min_i(delay_min),
+      .delay_max_i(delay_max),
+      .xbin_valid_i(xbin_valid),
+      .xbin_ready_o(xbin_ready),
+      .xbin_i(xbin),
+      .ybin_valid_o(ybin_valid),
+      .ybin_ready_i(ybin_ready),
+      .ybin_o(ybin),
+      .ysmp_valid_i(ysmp_valid),
+      .ysmp_i(ysmp),
+      .cs_req_o(cs_req),
+      .cs_addr_o(cs_addr),
+      .cs_gnt_i(cs_gnt),
+      .cs_rvalid_i(cs_rvalid),
+      .cs_rdata_i(cs_rdata),
+      .cs_rerr_i(cs_rerr),
+      .res_valid_o(res_valid),
+      .res_o(res)
+  );
+
+  // RESULT ARITHMETIC ALONE
+  logic arith_valid, arith_ready;
+  lh_of_refined_t arith_in;
+  logic arith_res_valid;
+  lh_of_result_t arith_res;
+
+  lh_of_result u_arith (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .refined_valid_i(arith_valid),
+      .refined_ready_o(arith_ready),
+      .refined_i(arith_in),
+      .res_valid_o(arith_res_valid),
+      .res_o(arith_res)
+  );
+
+  // TEST DATA
+  int num_passes;
+  int pass_id[MaxPasses];
+  int pass_ch[MaxPasses];
+  int pass_min[MaxPasses];
+  int pass_max[MaxPasses];
+  int x_bin[MaxPasses][NumBins], x_re[MaxPasses][NumBins], x_im[MaxPasses][NumBins];
+  int x_exp[MaxPasses][NumBins];
+  int y_idx[MaxPasses][FftN], y_even[MaxPasses][FftN], y_odd[MaxPasses][FftN];
+  int y_exp[MaxPasses][FftN];
+  int e_bin[MaxPasses][NumBins], e_re[MaxPasses][NumBins], e_im[MaxPasses][NumBins];
+  int e_exp[MaxPasses][NumBins];
+  int r_id[MaxPasses], r_peak[MaxPasses], r_nocoef[MaxPasses];
+  longint r_amp[MaxPasses], r_chi2[MaxPasses];
+  logic [PayloadW-1:0] store_data[StoreWords];
+  logic store_err[StoreWords];
+
+  task automatic load_files();
+    int fd, n, a, b, c, d;
+    longint la, lb;
+    logic [PayloadW-1:0] payload;
+
+    fd = $fopen("of_store.txt", "r");
+    if (fd == 0) $fatal(1, "of_store.txt missing");
+    for (int i = 0; i < StoreWords; i++) begin
+      store_data[i] = '0;
+      store_err[i]  = 1'b0;
+    end
+    while ($fscanf(
+        fd, "%d %h %d", a, payload, b
+    ) == 3) begin
+      store_data[a] = payload;
+      store_err[a]  = b[0];
+    end
+    $fclose(fd);
+
+    fd = $fopen("of_passes.txt", "r");
+    if (fd == 0) $fatal(1, "of_passes.txt missing");
+    n = $fscanf(fd, "%d", num_passes);
+    if (num_passes > MaxPasses) $fatal(1, "too many passes");
+    for (int p = 0; p < num_passes; p++) begin
+      n = $fscanf(fd, "%d %d %d %d", pass_id[p], pass_ch[p], pass_min[p], pass_max[p]);
+      if (n != 4) $fatal(1, "of_passes.txt short");
+    end
+    $fclose(fd);
+
+    fd = $fopen("of_xbin.txt", "r");
+    for (int p = 0; p < num_passes; p++) begin
+      for (int k = 0; k < NumBins; k++) begin
+        n = $fscanf(fd, "%d %d %d %d", x_bin[p][k], x_re[p][k], x_im[p][k], x_exp[p][k]);
+        if (n != 4) $fatal(1, "of_xbin.txt short");
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen("of_ysmp.txt", "r");
+    for (int p = 0; p < num_passes; p++) begin
+      for (int i = 0; i < FftN; i++) begin
+        n = $fscanf(fd, "%d %d %d %d", y_idx[p][i], y_even[p][i], y_odd[p][i], y_exp[p][i]);
+        if (n != 4) $fatal(1, "of_ysmp.txt short");
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen("of_ybin_exp.txt", "r");
+    for (int p = 0; p < num_passes; p++) begin
+      for (int k = 0; k < NumBins; k++) begin
+        n = $fscanf(fd, "%d %d %d %d", e_bin[p][k], e_re[p][k], e_im[p][k], e_exp[p][k]);
+        if (n != 4) $fatal(1, "of_ybin_exp.txt short");
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen("of_res_exp.txt", "r");
+    for (int p = 0; p < num_passes; p++) begin
+      n = $fscanf(fd, "%d %d %d %d %d", r_id[p], la, lb, r_peak[p], r_nocoef[p]);
+      if (n != 5) $fatal(1, "of_res_exp.txt short");
+      r_amp[p]  = la;
+      r_chi2[p] = lb;
+    end
+    $fclose(fd);
+  endtask
+
+  // PROGRESS
+  int errors = 0;
+  int passes_issued;
+  int ybin_frames;
+  int ybin_beats;
+  int results;
+  int max_in_flight;
+  int ybin_frame_done[MaxPasses];
+  longint cycle = 0;
+
+  // traffic knobs of the running phase
+  int grant_percent;
+  int ready_percent;
+  int xvalid_percent;
+  int ygap_percent;
+  int blackout_per_mille;
+  int ysmp_delay_min;
+  int ysmp_delay_max;
+  bit checking;  // off while traffic is cut by the reset
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // STORE MODEL
+  // Grants come in random bursts, and the data returns exactly CsRdLatency cycles later.
+  logic allow_q;
+  int blackout_q;
+  logic [CsRdLatency-1:0] pipe_valid_q;
+  int pipe_addr_q[CsRdLatency];
+
+  assign cs_gnt = cs_req && allow_q;
+  assign cs_rvalid = pipe_valid_q[CsRdLatency-1];
+  assign cs_rdata = cs_rvalid ? store_data[pipe_addr_q[CsRdLatency-1]] : 'x;
+  assign cs_rerr = cs_rvalid ? store_err[pipe_addr_q[CsRdLatency-1]] : 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allow_q <= 1'b0;
+      blackout_q <= 0;
+      pipe_valid_q <= '0;
+    end else begin
+      if (blackout_q > 0) begin
+        blackout_q <= blackout_q - 1;
+        allow_q <= 1'b0;
+      end else if ($urandom_range(999) < blackout_per_mille) begin
+        blackout_q <= $urandom_range(40, 5);
+        allow_q <= 1'b0;
+      end else begin
+        allow_q <= $urandom_range(99) < grant_percent;
+      end
+      pipe_valid_q   <= {pipe_valid_q[CsRdLatency-2:0], cs_gnt};
+      pipe_addr_q[0] <= int'(cs_addr.set) * ChSetStride + int'(cs_addr.word);
+      for (int i = 1; i < CsRdLatency; i++) pipe_addr_q[i] <= pipe_addr_q[i-1];
+      if (cs_gnt) begin
+        if (cs_addr.set >= SetIdW'(NumCh) || cs_addr.word == '0 ||
+            cs_addr.word > SetWordW'(WordNorm)) begin
+          $display("ERROR: illegal store read set %0d word %0d", cs_addr.set, cs_addr.word);
+          errors++;
+        end
+      end
+    end
+  end
+
+  `LH_ASSERT_HANDSHAKE(TbCsStable, cs_req, cs_gnt, cs_addr, clk, rst_n)
+
+  // YBIN SINK
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ybin_ready <= 1'b0;
+    end else begin
+      ybin_ready <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // beats are checked in order against the expected stream
+  always @(posedge clk) begin
+    if (rst_n && ybin_valid && ybin_ready) begin
+      int p, k;
+      p = ybin_frames;
+      k = ybin_beats;
+      if (!checking) begin
+      end else if (p >= num_passes) begin
+        $display("ERROR: ybin beat beyond the last pass");
+        errors++;
+      end else if (ybin.id != PassIdW'(pass_id[p]) || ybin.bin != BinW'(e_bin[p][k]) ||
+                   int'(ybin.re) != e_re[p][k] || int'(ybin.im) != e_im[p][k] ||
+                   int'(ybin.exp) != e_exp[p][k] || ybin.last != (k == NumBins - 1)) begin
+        if (errors < 20) begin
+          $display("ERROR: pass %0d ybin %0d got id %0d bin %0d (%0d, %0d) exp %0d last %0d", p, k,
+                   ybin.id, ybin.bin, ybin.re, ybin.im, ybin.exp, ybin.last);
+          $display("       expected id %0d bin %0d (%0d, %0d) exp %0d", pass_id[p], e_bin[p][k],
+                   e_re[p][k], e_im[p][k], e_exp[p][k]);
+        end
+        errors++;
+      end
+      if (k == NumBins - 1) begin
+        ybin_frame_done[p] = 1;
+        ybin_frames++;
+        ybin_beats = 0;
+      end else begin
+        ybin_beats++;
+      end
+    end
+  end
+
+  // RESULT MONITOR
+  always @(posedge clk) begin
+    if (rst_n && checking && res_valid) begin
+      int p;
+      p = results;
+      if (p >= num_passes) begin
+        $display("ERROR: result beyond the last pass");
+        errors++;
+      end else begin
+        $display("pass %2d: id %0d amp %0d chi2 %0d peak %0d no_coef %0d check_fail %0d", p,
+                 res.id, res.amp, res.chi2, res.peak, res.no_coef, res.check_fail);
+        if (res.id != PassIdW'(r_id[p]) || longint'(res.amp) != r_amp[p] ||
+            longint'(res.chi2) != r_chi2[p] || int'(res.peak) != r_peak[p] ||
+            res.no_coef != r_nocoef[p][0] || res.check_fail != 1'b0) begin
+          $display("ERROR: pass %0d expected id %0d amp %0d chi2 %0d peak %0d no_coef %0d", p,
+                   r_id[p], r_amp[p], r_chi2[p], r_peak[p], r_nocoef[p]);
+          errors++;
+        end
+      end
+      results++;
+    end
+  end
+
+  // THROUGHPUT
+  // Cycles from the first to the last accepted bin of every frame, and from the last inverse
+  // output to the result.
+  longint frame_start;
+  longint frame_span_max;
+  longint frame_span_min;
+  longint ysmp_last_cycle;
+  longint result_latency_max;
+  longint arith_start;
+  longint arith_max;
+  longint refine_start;
+  longint refine_max;
+  logic   x_first_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      x_first_q <= 1'b1;
+    end else if (xbin_valid && xbin_ready) begin
+      x_first_q <= xbin.last;
+      if (x_first_q) frame_start = cycle;
+      if (xbin.last) begin
+        if (cycle - frame_start > frame_span_max) frame_span_max = cycle - frame_start;
+        if (cycle - frame_start < frame_span_min) frame_span_min = cycle - frame_start;
+      end
+    end
+    if (rst_n && ysmp_valid && ysmp.last) ysmp_last_cycle = cycle;
+    if (rst_n && dut.refined_valid && dut.refined_ready) begin
+      arith_start = cycle;
+      if (cycle - refine_start > refine_max) refine_max = cycle - refine_start;
+    end
+    if (rst_n && dut.queued_valid && dut.queued_ready) refine_start = cycle;
+    if (rst_n && res_valid && cycle - arith_start > arith_max) arith_max = cycle - arith_start;
+    if (rst_n && res_valid && cycle - ysmp_last_cycle > result_latency_max) begin
+      result_latency_max = cycle - ysmp_last_cycle;
+    end
+  end
+
+  // QUIET IN RESET
+  // Checked from the second cycle of a reset, because at power-up the flops take their reset
+  // only at the first rising edge.
+  logic rst_low_q = 1'b0;
+
+  always @(posedge clk) begin
+    rst_low_q <= !rst_n;
+    if (!rst_n && rst_low_q && (xbin_ready || ybin_valid || cs_req || res_valid)) begin
+      $display("ERROR: an output is active in reset");
+      errors++;
+    end
+  end
+
+  // COVER POINTS
+  // Situations the stress run must reach, counted from inside the design.
+  int cover_buffer_wait;
+  int cover_peak_waits;
+  int cover_coef_wait;
+  int cover_credit_wait;
+  int cover_overlap;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (xbin_valid && dut.u_product.first_q && dut.u_product.hdr_state_q == 2'd2 &&
+          dut.u_product.busy_q[dut.u_product.wr_buf_q]) begin
+        cover_buffer_wait++;
+      end
+      if (dut.u_peak_queue.count_q != 0 && dut.u_refine.state_q != 2'd0) cover_peak_waits++;
+      if (xbin_valid && !dut.u_product.first_q && !dut.coef_valid) cover_coef_wait++;
+      if (xbin_valid && !dut.u_product.credit) cover_credit_wait++;
+      if (dut.cb_we && dut.rd_req) cover_overlap++;
+    end
+  end
+
+  // SOURCES
+  // Sources drive on the falling edge, and a beat counts as taken when valid and ready were
+  // both high at the rising edge before.
+  logic x_taken_q;
+
+  always @(posedge clk) x_taken_q <= xbin_valid && xbin_ready;
+
+  // a pass id is reused only after the result of its last pass is out
+  task automatic drive_passes();
+    int last_use[4] = '{-1, -1, -1, -1};
+    for (int p = 0; p < num_passes; p++) begin
+      while (results <= last_use[pass_id[p]]) @(negedge clk);
+      last_use[pass_id[p]] = p;
+      if (p > 0) repeat ($urandom_range(3)) @(negedge clk);
+      pass_valid = 1'b1;
+      pass.id = PassIdW'(pass_id[p]);
+      pass.ch = ChW'(pass_ch[p]);
+      pass.t = SidxW'(p * 1000);
+      @(negedge clk);
+      pass_valid = 1'b0;
+      passes_issued++;
+      if (p - results + 1 > max_in_flight) max_in_flight = p - results + 1;
+    end
+  endtask
+
+  task automatic drive_xbin();
+    for (int p = 0; p < num_passes; p++) begin
+      while (passes_issued <= p) @(negedge clk);
+      for (int k = 0; k < NumBins; k++) begin
+        while ($urandom_range(
+            99
+        ) >= xvalid_percent) begin
+          xbin_valid = 1'b0;
+          @(negedge clk);
+        end
+        xbin_valid = 1'b1;
+        xbin.id = PassIdW'(pass_id[p]);
+        xbin.last = (k == NumBins - 1);
+        xbin.bin = BinW'(x_bin[p][k]);
+        xbin.re = XW'(x_re[p][k]);
+        xbin.im = XW'(x_im[p][k]);
+        xbin.exp = ExpW'(x_exp[p][k]);
+        @(negedge clk);
+        while (!x_taken_q) @(negedge clk);
+      end
+      xbin_valid = 1'b0;
+    end
+  endtask
+
+  // a frame starts some time after its products have all left, as the inverse would
+  task automatic drive_ysmp();
+    for (int p = 0; p < num_passes; p++) begin
+      while (ybin_frame_done[p] == 0) @(negedge clk);
+      repeat ($urandom_range(ysmp_delay_max, ysmp_delay_min)) @(negedge clk);
+      delay_min = DelayW11'(pass_min[p]);
+      delay_max = DelayW11'(pass_max[p]);
+      for (int i = 0; i < FftN; i++) begin
+        while ($urandom_range(
+            99
+        ) < ygap_percent) begin
+          ysmp_valid = 1'b0;
+          @(negedge clk);
+        end
+        ysmp_valid = 1'b1;
+        ysmp.id = PassIdW'(pass_id[p]);
+        ysmp.last = (i == FftN - 1);
+        ysmp.idx = FftLogN'(y_idx[p][i]);
+        ysmp.y_even = FftW'(y_even[p][i]);
+        ysmp.y_odd = FftW'(y_odd[p][i]);
+        ysmp.exp = ExpW'(y_exp[p][i]);
+        @(negedge clk);
+      end
+      ysmp_valid = 1'b0;
+      // the window may change between frames, never inside one
+      delay_min  = DelayW11'($urandom_range(2047));
+      delay_max  = DelayW11'($urandom_range(2047));
+    end
+  endtask
+
+  task automatic idle_inputs();
+    pass_valid = 1'b0;
+    pass = '0;
+    xbin_valid = 1'b0;
+    xbin = '0;
+    ysmp_valid = 1'b0;
+    ysmp = '0;
+    delay_min = '0;
+    delay_max = '1;
+  endtask
+
+  task automatic clear_progress();
+    passes_issued = 0;
+    ybin_frames = 0;
+    ybin_beats = 0;
+    results = 0;
+    max_in_flight = 0;
+    frame_span_max = 0;
+    frame_span_min = 1 << 30;
+    result_latency_max = 0;
+    arith_max = 0;
+    refine_max = 0;
+    for (int p = 0; p < MaxPasses; p++) ybin_frame_done[p] = 0;
+  endtask
+
+  // one run of every pass, starting in the first cycle after reset ends
+  task automatic run_all(input string name);
+    longint start;
+    start = cycle;
+    fork
+      drive_passes();
+      drive_xbin();
+      drive_ysmp();
+    join_none
+    fork
+      wait (results == num_passes);
+      begin
+        repeat (TimeoutCycles) @(posedge clk);
+        $display("ERROR: %s timeout with %0d of %0d results", name, results, num_passes);
+        errors++;
+      end
+    join_any
+    disable fork;
+    repeat (50) @(posedge clk);
+    if (ybin_frames != num_passes || results != num_passes) begin
+      $display("ERROR: %s ended with %0d ybin frames and %0d results of %0d", name, ybin_frames,
+               results, num_passes);
+      errors++;
+    end
+    $display("%s: %0d cycles, %0d passes, at most %0d in flight, frame span %0d to %0d cycles,",
+             name, cycle - start, results, max_in_flight, frame_span_min + 1, frame_span_max + 1);
+    $display("%s: result at most %0d cycles after the last inverse output,", name,
+             result_latency_max);
+    $display("%s: refinement at most %0d cycles, result arithmetic at most %0d cycles", name,
+             refine_max, arith_max);
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(negedge clk);
+    clear_progress();
+    rst_n = 1'b1;
+  endtask
+
+  // every vector of of_arith.txt through u_arith, one at a time
+  task automatic run_arith();
+    int fd, n, count, ex, h_exp, j_exp, norm_e, nc, peak, checked;
+    int unsigned norm_m;
+    longint amp, chi2;
+    logic [SumxW-1:0] sumx;
+    logic [SW-1:0] sum0, sum1, sum2;
+    longint start;
+    longint issued;
+    longint longest;
+
+    fd = $fopen("of_arith.txt", "r");
+    if (fd == 0) $fatal(1, "of_arith.txt missing");
+    n = $fscanf(fd, "%d", count);
+    checked = 0;
+    start = cycle;
+    longest = 0;
+    for (int v = 0; v < count; v++) begin
+      n = $fscanf(
+          fd,
+          "%d %d %d %d %d %h %d %h %h %h %d %d %d",
+          ex,
+          h_exp,
+          j_exp,
+          norm_e,
+          norm_m,
+          sumx,
+          nc,
+          sum0,
+          sum1,
+          sum2,
+          amp,
+          chi2,
+          peak
+      );
+      if (n != 13) $fatal(1, "of_arith.txt short at vector %0d", v);
+      arith_in = '0;
+      arith_in.ctx.id = PassIdW'(v);
+      arith_in.ctx.ex = ExpW'(ex);
+      arith_in.ctx.hdr.h_exp = HdrFieldW'(h_exp);
+      arith_in.ctx.hdr.j_exp = HdrFieldW'(j_exp);
+      arith_in.ctx.hdr.norm_e = HdrFieldW'(norm_e);
+      arith_in.ctx.hdr.norm_m = NormW'(norm_m);
+      arith_in.ctx.sumx = sumx;
+      arith_in.ctx.rerr = v[4];
+      arith_in.nc = DelayW11'(nc);
+      arith_in.sums[0] = sum0;
+      arith_in.sums[1] = sum1;
+      arith_in.sums[2] = sum2;
+      @(negedge clk);
+      while (!arith_ready) @(negedge clk);
+      arith_valid = 1'b1;
+      issued = cycle;
+      @(negedge clk);
+      arith_valid = 1'b0;
+      while (!arith_res_seen) @(negedge clk);
+      if (cycle - issued > longest) longest = cycle - issued;
+      if (longint'(arith_res_q.amp) != amp || longint'(arith_res_q.chi2) != chi2 ||
+          int'(arith_res_q.peak) != peak || arith_res_q.id != PassIdW'(v) ||
+          arith_res_q.no_coef != v[4] || arith_res_q.check_fail) begin
+        if (errors < 20) begin
+          $display(
+              "ERROR: arithmetic vector %0d got amp %0d chi2 %0d peak %0d, expected %0d %0d %0d",
+              v, arith_res_q.amp, arith_res_q.chi2, arith_res_q.peak, amp, chi2, peak);
+        end
+        errors++;
+      end
+      checked++;
+    end
+    $fclose(fd);
+    $display("arithmetic: %0d vectors checked in %0d cycles, at most %0d cycles each", checked,
+             cycle - start, longest);
+  endtask
+
+  logic arith_res_seen;
+  lh_of_result_t arith_res_q;
+
+  always @(posedge clk) begin
+    if (arith_valid) arith_res_seen <= 1'b0;
+    if (arith_res_valid) begin
+      arith_res_seen <= 1'b1;
+      arith_res_q <= arith_res;
+    end
+  end
+
+  // MAIN
+  initial begin
+    load_files();
+    idle_inputs();
+    clear_progress();
+    checking = 1'b1;
+    cover_buffer_wait = 0;
+    cover_peak_waits = 0;
+    cover_coef_wait = 0;
+    cover_credit_wait = 0;
+    cover_overlap = 0;
+
+    // random grants, backpressure and gaps
+    grant_percent = 70;
+    ready_percent = 65;
+    xvalid_percent = 85;
+    ygap_percent = 5;
+    blackout_per_mille = 4;
+    ysmp_delay_min = 20;
+    ysmp_delay_max = 400;
+    arith_valid = 1'b0;
+    arith_in = '0;
+    reset_dut(5);
+    run_arith();
+    run_all("stress");
+
+    // reset while a product, a refinement and store reads are under way
+    checking = 1'b0;
+    clear_progress();
+    fork
+      drive_passes();
+      drive_xbin();
+      drive_ysmp();
+    join_none
+    fork
+      wait (ybin_frames == ResetPass && ybin_beats > NumBins / 2);
+      begin
+        repeat (TimeoutCycles) @(posedge clk);
+        $display("ERROR: reset point not reached");
+        errors++;
+      end
+    join_any
+    disable fork;
+    reset_dut(3);
+    checking = 1'b1;
+
+    // full rate, every product frame must take exactly one cycle per bin
+    grant_percent = 100;
+    ready_percent = 100;
+    xvalid_percent = 100;
+    ygap_percent = 0;
+    blackout_per_mille = 0;
+    ysmp_delay_min = 0;
+    ysmp_delay_max = 4;
+    run_all("full rate");
+    $display(
+        "cover: buffer wait %0d, peak waits for refinement %0d, coefficient wait %0d, credit wait %0d, product and refinement together %0d",
+        cover_buffer_wait, cover_peak_waits, cover_coef_wait, cover_credit_wait, cover_overlap);
+    if (cover_buffer_wait == 0 || cover_peak_waits == 0 || cover_coef_wait == 0 ||
+        cover_credit_wait == 0 || cover_overlap == 0) begin
+      $display("ERROR: a cover point was not reached");
+      errors++;
+    end
+    if (frame_span_max + 1 != NumBins) begin
+      $display("ERROR: a frame took %0d cycles at full rate", frame_span_max + 1);
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_of");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_of with %0d errors", errors);
+    end
+  end
+
+endmodule

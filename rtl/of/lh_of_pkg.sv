@@ -1,0 +1,63 @@
+// Widths and types private to the optimal filter.
+package lh_of_pkg;
+
+  import lh_pkg::*;
+
+  // ARITHMETIC WIDTHS
+  localparam int unsigned HW = CoefW;  // Re H, Im H
+  localparam int unsigned InvJW = CoefW;
+  localparam int unsigned XhW = XW + HW + 1;  // exact X * H per part
+  localparam int unsigned Mag2W = 2 * XW;  // |X|^2
+  localparam int unsigned TermW = Mag2W + InvJW;  // |X|^2 * invJ
+  localparam int unsigned SumxW = TermW + BinW + 1;  // weighted sum over 1,025 bins
+  localparam int unsigned CosValW = TwW;  // signed table value
+  localparam int unsigned SW = 60;  // refinement sum S(n)
+  localparam int unsigned SExpW = 10;  // signed exponents of the result arithmetic
+  localparam int unsigned HdrFieldW = 8;
+  localparam int unsigned BufAddrW = 10;
+  localparam int unsigned BufWordW = 64;
+  localparam int unsigned NumCand = 3;  // nc - 1, nc, nc + 1
+
+  // check buffer word, Yc of one bin with a parity bit per part
+  typedef struct packed {
+    logic par_im;
+    logic par_re;
+    logic signed [YcW-1:0] im;
+    logic signed [YcW-1:0] re;
+  } lh_of_yc_word_t;
+
+  // header words of a channel set
+  typedef struct packed {
+    logic signed [HdrFieldW-1:0] h_exp;
+    logic signed [HdrFieldW-1:0] j_exp;
+    logic signed [HdrFieldW-1:0] norm_e;
+    logic [NormW-1:0] norm_m;
+  } lh_of_hdr_t;
+
+  // low bits of the payload of set word 1025
+  typedef struct packed {
+    logic signed [HdrFieldW-1:0] norm_e;
+    logic signed [HdrFieldW-1:0] j_exp;
+    logic signed [HdrFieldW-1:0] h_exp;
+  } lh_of_exp_word_t;
+
+  // everything the result arithmetic needs from one product frame
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic signed [ExpW-1:0] ex;
+    lh_of_hdr_t hdr;
+    logic [SumxW-1:0] sumx;
+    logic rerr;
+  } lh_of_ctx_t;
+
+  // refinement output for the result arithmetic
+  typedef struct packed {
+    lh_of_ctx_t ctx;
+    logic [DelayW11-1:0] nc;
+    logic [NumCand-1:0][SW-1:0] sums;  // S(n) bits, two's complement
+  } lh_of_refined_t;
+
+  localparam int unsigned CtxW = $bits(lh_of_ctx_t);
+  localparam int unsigned RefinedW = $bits(lh_of_refined_t);
+
+endpackage

@@ -1,0 +1,327 @@
+// Per-bin filter product, the pipeline and check copies of Y, and the chi-square sum.
+`include "lh_assert.svh"
+
+module lh_of_product
+  import lh_pkg::*;
+  import lh_of_pkg::*;
+#(
+    parameter int unsigned OutDepth = 6  // ybin skid buffer
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          xbin_valid_i,
+    output logic                          xbin_ready_o,
+    input  lh_xbin_t                      xbin_i,
+    input  logic                          coef_valid_i,
+    output logic                          coef_ready_o,
+    input  logic           [PayloadW-1:0] coef_i,
+    input  logic                          coef_rerr_i,
+    output logic                          ybin_valid_o,
+    input  logic                          ybin_ready_i,
+    output lh_ybin_t                      ybin_o,
+    output logic                          cb_we_o,
+    output logic                          cb_buf_o,
+    output logic           [BufAddrW-1:0] cb_addr_o,
+    output lh_of_yc_word_t                cb_wdata_o,
+    output lh_of_ctx_t     [         1:0] ctx_o,
+    output logic           [         1:0] full_o,
+    input  logic           [         1:0] release_i
+);
+
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned SplitW = XW;  // |X|^2 is multiplied by invJ in two halves
+
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic last;
+    logic [BinW-1:0] bin;
+    logic buffer;
+    logic twice;  // w[k] = 2
+    logic signed [ExpW-1:0] yexp;
+  } meta_t;
+
+  typedef enum logic [1:0] {
+    HdrExp,
+    HdrNorm,
+    HdrReady
+  } hdr_state_e;
+
+  // HEADER WORDS
+  hdr_state_e hdr_state_q;
+  lh_of_hdr_t hdr_q;
+  logic hdr_rerr_q;
+  logic hdr_pop;
+  lh_of_exp_word_t exp_word;
+
+  assign hdr_pop  = (hdr_state_q != HdrReady) && coef_valid_i;
+  assign exp_word = lh_of_exp_word_t'(coef_i[$bits(lh_of_exp_word_t)-1:0]);
+
+  // ACCEPT
+  logic first_q;  // next beat opens a frame (bin 0)
+  logic wr_buf_q;
+  logic [1:0] busy_q;
+  logic [1:0] full_q;
+  logic [OutCountW-1:0] out_count;
+  logic [2:0] inflight;
+  logic credit;
+  logic accept;
+  logic v1_q, v2_q, v3_q, v4_q, v5_q;
+  logic signed [ExpW+1:0] yexp_wide;
+
+  assign inflight = 3'(v1_q) + 3'(v2_q) + 3'(v3_q) + 3'(v4_q);
+  assign credit = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(inflight) <
+      (OutCountW + 1)'(OutDepth);
+  assign xbin_ready_o = (hdr_state_q == HdrReady) && credit && (first_q ? !busy_q[wr_buf_q] :
+      coef_valid_i);
+  assign accept = xbin_valid_i && xbin_ready_o;
+  assign coef_ready_o = hdr_pop || (accept && !first_q);
+  assign yexp_wide = (ExpW + 2)'(xbin_i.exp) + (ExpW + 2)'(hdr_q.h_exp) + (ExpW + 2)'(YpShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_state_q <= HdrExp;
+      hdr_q <= '0;
+      hdr_rerr_q <= 1'b0;
+    end else if (hdr_pop) begin
+      if (hdr_state_q == HdrExp) begin
+        hdr_state_q  <= HdrNorm;
+        hdr_q.h_exp  <= exp_word.h_exp;
+        hdr_q.j_exp  <= exp_word.j_exp;
+        hdr_q.norm_e <= exp_word.norm_e;
+        hdr_rerr_q   <= coef_rerr_i;
+      end else begin
+        hdr_state_q  <= HdrReady;
+        hdr_q.norm_m <= coef_i[NormW-1:0];
+        hdr_rerr_q   <= hdr_rerr_q | coef_rerr_i;
+      end
+    end else if (accept && xbin_i.last) begin
+      hdr_state_q <= HdrExp;
+    end
+  end
+
+  // FRAME AND BUFFER STATE
+  lh_of_ctx_t [1:0] ctx_q;
+  logic [SumxW-1:0] acc_q;
+  logic [TermW:0] weighted_q;
+  logic last5_q;
+  logic buf5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= 1'b1;
+      wr_buf_q <= 1'b0;
+    end else if (accept) begin
+      first_q <= xbin_i.last;
+      if (xbin_i.last) wr_buf_q <= !wr_buf_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q  <= '0;
+      busy_q <= '0;
+      full_q <= '0;
+      acc_q  <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (release_i[b]) begin
+          busy_q[b] <= 1'b0;
+          full_q[b] <= 1'b0;
+        end
+      end
+
+      if (accept && first_q) begin
+        busy_q[wr_buf_q] <= 1'b1;
+        ctx_q[wr_buf_q].id <= xbin_i.id;
+        ctx_q[wr_buf_q].ex <= xbin_i.exp;
+        ctx_q[wr_buf_q].hdr <= hdr_q;
+        ctx_q[wr_buf_q].rerr <= hdr_rerr_q;
+      end else if (accept) begin
+        ctx_q[wr_buf_q].rerr <= ctx_q[wr_buf_q].rerr | coef_rerr_i;
+      end
+
+      if (v5_q && last5_q) begin
+        ctx_q[buf5_q].sumx <= acc_q + SumxW'(weighted_q);
+        full_q[buf5_q] <= 1'b1;
+        acc_q <= '0;
+      end else if (v5_q) begin
+        acc_q <= acc_q + SumxW'(weighted_q);
+      end
+    end
+  end
+
+  assign ctx_o  = ctx_q;
+  assign full_o = full_q;
+
+  // STAGE 1 OPERANDS
+  // Bin 0 gets zero coefficients and takes no prefetched word.
+  logic signed [XW-1:0] x_re_q, x_im_q;
+  logic signed [HW-1:0] h_re_q, h_im_q;
+  logic [InvJW-1:0] inv_j1_q;
+  meta_t m1_q;
+  lh_coef_t coef;
+
+  assign coef = lh_coef_t'(coef_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v1_q <= 1'b0;
+      v2_q <= 1'b0;
+      v3_q <= 1'b0;
+      v4_q <= 1'b0;
+      v5_q <= 1'b0;
+    end else begin
+      v1_q <= accept;
+      v2_q <= v1_q;
+      v3_q <= v2_q;
+      v4_q <= v3_q;
+      v5_q <= v4_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      x_re_q <= xbin_i.re;
+      x_im_q <= xbin_i.im;
+      h_re_q <= first_q ? '0 : coef.h_re;
+      h_im_q <= first_q ? '0 : coef.h_im;
+      inv_j1_q <= first_q ? '0 : coef.inv_j;
+      m1_q.id <= xbin_i.id;
+      m1_q.last <= xbin_i.last;
+      m1_q.bin <= xbin_i.bin;
+      m1_q.buffer <= wr_buf_q;
+      m1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
+      m1_q.yexp <= ExpW'(yexp_wide);
+    end
+  end
+
+  // STAGE 2 PRODUCTS
+  logic signed [XW+HW-1:0] pr_rr_q, pr_ii_q, pr_ri_q, pr_ir_q;
+  logic signed [2*XW-1:0] sq_re_q, sq_im_q;
+  logic [InvJW-1:0] inv_j2_q;
+  meta_t m2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v1_q) begin
+      pr_rr_q <= x_re_q * h_re_q;
+      pr_ii_q <= x_im_q * h_im_q;
+      pr_ri_q <= x_re_q * h_im_q;
+      pr_ir_q <= x_im_q * h_re_q;
+      sq_re_q <= x_re_q * x_re_q;
+      sq_im_q <= x_im_q * x_im_q;
+      inv_j2_q <= inv_j1_q;
+      m2_q <= m1_q;
+    end
+  end
+
+  // STAGE 3 SUMS
+  logic signed [XhW-1:0] xh_re_q, xh_im_q;
+  logic [Mag2W-1:0] mag2_q;
+  logic [InvJW-1:0] inv_j3_q;
+  meta_t m3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v2_q) begin
+      xh_re_q <= XhW'(pr_rr_q) - XhW'(pr_ii_q);
+      xh_im_q <= XhW'(pr_ri_q) + XhW'(pr_ir_q);
+      mag2_q <= Mag2W'(sq_re_q) + Mag2W'(sq_im_q);
+      inv_j3_q <= inv_j2_q;
+      m3_q <= m2_q;
+    end
+  end
+
+  // STAGE 4 ROUNDING
+  function automatic logic signed [XhW-1:0] rhe(input logic signed [XhW-1:0] value,
+                                                input int unsigned shift);
+    logic signed [XhW-1:0] quotient;
+    logic [XhW-1:0] rest;
+    logic [XhW-1:0] half;
+    quotient = value >>> shift;
+    rest = value & ((XhW'(1) << shift) - 1'b1);
+    half = XhW'(1) << (shift - 1);
+    if (rest > half || (rest == half && quotient[0])) quotient = quotient + 1'b1;
+    return quotient;
+  endfunction
+
+  logic signed [YW-1:0] yp_re_q, yp_im_q;
+  logic signed [YcW-1:0] yc_re_q, yc_im_q;
+  logic [SplitW+InvJW-1:0] term_lo_q, term_hi_q;
+  meta_t m4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v3_q) begin
+      yp_re_q <= YW'(rhe(xh_re_q, YpShift));
+      yp_im_q <= YW'(rhe(xh_im_q, YpShift));
+      yc_re_q <= YcW'(rhe(xh_re_q, YcShift));
+      yc_im_q <= YcW'(rhe(xh_im_q, YcShift));
+      term_lo_q <= mag2_q[SplitW-1:0] * inv_j3_q;
+      term_hi_q <= mag2_q[Mag2W-1:SplitW] * inv_j3_q;
+      m4_q <= m3_q;
+    end
+  end
+
+  // PIPELINE COPY
+  lh_ybin_t ybin_in;
+  logic out_ready;
+
+  assign ybin_in.id   = m4_q.id;
+  assign ybin_in.last = m4_q.last;
+  assign ybin_in.bin  = m4_q.bin;
+  assign ybin_in.re   = yp_re_q;
+  assign ybin_in.im   = yp_im_q;
+  assign ybin_in.exp  = m4_q.yexp;
+
+  lh_fifo #(
+      .Width($bits(lh_ybin_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .in_valid_i(v4_q),
+      .in_ready_o(out_ready),
+      .in_data_i(ybin_in),
+      .out_valid_o(ybin_valid_o),
+      .out_ready_i(ybin_ready_i),
+      .out_data_o(ybin_o),
+      .count_o(out_count)
+  );
+
+  // CHECK COPY
+  // Bin 1024 is kept at address 0, which bin 0 never needs because its Yc is zero.
+  assign cb_we_o = v4_q && (m4_q.bin != '0);
+  assign cb_buf_o = m4_q.buffer;
+  assign cb_addr_o = m4_q.bin[BufAddrW-1:0];
+  assign cb_wdata_o.re = yc_re_q;
+  assign cb_wdata_o.im = yc_im_q;
+  assign cb_wdata_o.par_re = ^yc_re_q;
+  assign cb_wdata_o.par_im = ^yc_im_q;
+
+  // CHI-SQUARE SUM
+  logic [TermW-1:0] term;
+
+  assign term = (TermW'(term_hi_q) << SplitW) + TermW'(term_lo_q);
+
+  always_ff @(posedge clk_i) begin
+    if (v4_q) begin
+      weighted_q <= m4_q.twice ? {term, 1'b0} : {1'b0, term};
+      last5_q <= m4_q.last;
+      buf5_q <= m4_q.buffer;
+    end
+  end
+
+  `LH_ASSERT(OutNoOverflow, v4_q |-> out_ready, clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(XbinHeld, xbin_valid_i, xbin_ready_o, xbin_i, clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(YbinHeld, ybin_valid_o, ybin_ready_i, ybin_o, clk_i, rst_ni)
+  `LH_ASSERT(
+      FrameConstant,
+      (accept && !first_q) |-> (xbin_i.exp == ctx_q[wr_buf_q].ex && xbin_i.id == ctx_q[wr_buf_q].id),
+      clk_i, rst_ni)
+  `LH_ASSERT(FirstIsBinZero, (accept && first_q) |-> (xbin_i.bin == '0), clk_i, rst_ni)
+  `LH_ASSERT(LastIsBin512, (accept && xbin_i.last) |-> (xbin_i.bin == BinW'(FftN / 2)), clk_i,
+             rst_ni)
+  `LH_ASSERT(YexpFits, accept |-> (yexp_wide == (ExpW + 2)'(signed'(ExpW'(yexp_wide)))), clk_i,
+             rst_ni)
+  `LH_ASSERT(BufferWriteFree, cb_we_o |-> busy_q[cb_buf_o] && !full_q[cb_buf_o], clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,257 @@
+// Peak refinement, S(n) at three candidate delays from one read of a check buffer.
+`include "lh_assert.svh"
+
+module lh_of_refine
+  import lh_pkg::*;
+  import lh_of_pkg::*;
+  import lh_of_cos_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          peak_valid_i,
+    output logic                          peak_ready_o,
+    input  logic           [ PassIdW-1:0] peak_id_i,
+    input  logic           [DelayW11-1:0] peak_nc_i,
+    input  lh_of_ctx_t     [         1:0] ctx_i,
+    input  logic           [         1:0] full_i,
+    output logic           [         1:0] release_o,
+    output logic                          rd_req_o,
+    output logic                          rd_buf_o,
+    output logic           [BufAddrW-1:0] rd_addr_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lh_of_yc_word_t                rd_data_i,        // parity is for the datapath checks
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          refined_valid_o,
+    input  logic                          refined_ready_i,
+    output lh_of_refined_t                refined_o
+);
+
+  localparam int unsigned PhaseW = $clog2(CosPoints);
+  localparam int unsigned ProdW = YcW + CosValW;
+  localparam int unsigned TermDiffW = ProdW + 1;
+  localparam int unsigned BankIdxW = $clog2(CosBankSize);
+
+  typedef logic signed [CosValW-1:0] trig_t;
+
+  // A phase is folded onto the quarter-wave table one stage ahead of the lookup.
+  typedef struct packed {
+    logic negate;
+    logic [PhaseW-2:0] index;  // 0 .. 512
+  } fold_t;
+
+  function automatic fold_t fold_cos(input logic [PhaseW-1:0] phase);
+    logic [1:0] quadrant;
+    logic [PhaseW-3:0] offset;
+    fold_t fold;
+    quadrant = phase[PhaseW-1:PhaseW-2];
+    offset = phase[PhaseW-3:0];
+    fold.index = quadrant[0] ? (PhaseW - 1)'(CosQuarter) - (PhaseW - 1)'(offset) :
+        (PhaseW - 1)'(offset);
+    fold.negate = (quadrant == 2'd1) || (quadrant == 2'd2);
+    return fold;
+  endfunction
+
+  function automatic trig_t table_at(input fold_t fold);
+    logic [BankIdxW-1:0] entry;
+    trig_t value;
+    entry = fold.index[BankIdxW-1:0];
+    unique case (fold.index[PhaseW-2:BankIdxW])
+      3'd0: value = trig_t'(CosBank0[entry*CosW+:CosW]);
+      3'd1: value = trig_t'(CosBank1[entry*CosW+:CosW]);
+      3'd2: value = trig_t'(CosBank2[entry*CosW+:CosW]);
+      3'd3: value = trig_t'(CosBank3[entry*CosW+:CosW]);
+      default: value = '0;  // index 512, a quarter turn
+    endcase
+    return fold.negate ? -value : value;
+  endfunction
+
+  typedef enum logic [2:0] {
+    Idle,
+    Load,
+    Run,
+    Drain,
+    Hold
+  } state_e;
+
+  state_e state_q;
+  logic rd_buf_q;
+  logic [BinW-1:0] bin_q;  // k of the read being issued, 1 .. 1024
+  logic [NumCand-1:0][PhaseW-1:0] step_q;  // candidate delays
+  logic [NumCand-1:0][PhaseW-1:0] phase_q;  // k * n mod 2048
+  lh_of_ctx_t ctx_q;
+  logic [DelayW11-1:0] nc_q;
+  logic start;
+  logic load_q;  // own flop, because it enables several hundred register bits
+  logic issue;
+  logic issue_last;
+  logic v1_q, v2_q, v3_q, v4_q;
+
+  assign start = (state_q == Idle) && peak_valid_i && full_i[rd_buf_q];
+  assign peak_ready_o = load_q;
+  assign issue = (state_q == Run);
+  assign issue_last = issue && (bin_q == BinW'(FftN));
+
+  // READ SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= Idle;
+      load_q   <= 1'b0;
+      rd_buf_q <= 1'b0;
+    end else begin
+      load_q <= start;
+      unique case (state_q)
+        Idle: begin
+          if (start) state_q <= Load;
+        end
+        Load: begin
+          state_q <= Run;
+        end
+        Run: begin
+          if (issue_last) state_q <= Drain;
+        end
+        Drain: begin
+          if (!v1_q && !v2_q && !v3_q && !v4_q) state_q <= Hold;
+        end
+        Hold: begin
+          if (refined_ready_i) begin
+            state_q  <= Idle;
+            rd_buf_q <= !rd_buf_q;
+          end
+        end
+        default: state_q <= Idle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_q <= '0;
+      step_q <= '0;
+      phase_q <= '0;
+      ctx_q <= '0;
+      nc_q <= '0;
+    end else if (load_q) begin
+      bin_q <= BinW'(1);
+      ctx_q <= ctx_i[rd_buf_q];
+      nc_q  <= peak_nc_i;
+      for (int j = 0; j < NumCand; j++) begin
+        step_q[j]  <= peak_nc_i + PhaseW'(j) - PhaseW'(1);
+        phase_q[j] <= peak_nc_i + PhaseW'(j) - PhaseW'(1);
+      end
+    end else if (issue) begin
+      bin_q <= bin_q + 1'b1;
+      for (int j = 0; j < NumCand; j++) phase_q[j] <= phase_q[j] + step_q[j];
+    end
+  end
+
+  always_comb begin
+    release_o = '0;
+    release_o[rd_buf_q] = issue_last;
+  end
+
+  assign rd_req_o  = issue;
+  assign rd_buf_o  = rd_buf_q;
+  assign rd_addr_o = bin_q[BufAddrW-1:0];
+
+  // STAGE 1 READ AND FOLD
+  fold_t cos_fold1_q[NumCand];
+  fold_t sin_fold1_q[NumCand];
+  logic  twice1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v1_q <= 1'b0;
+      v2_q <= 1'b0;
+      v3_q <= 1'b0;
+      v4_q <= 1'b0;
+    end else begin
+      v1_q <= issue;
+      v2_q <= v1_q;
+      v3_q <= v2_q;
+      v4_q <= v3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      for (int j = 0; j < NumCand; j++) begin
+        cos_fold1_q[j] <= fold_cos(phase_q[j]);
+        sin_fold1_q[j] <= fold_cos(phase_q[j] - PhaseW'(CosQuarter));
+      end
+      twice1_q <= (bin_q != BinW'(FftN));
+    end
+  end
+
+  // STAGE 2 TABLE LOOKUP
+  logic signed [YcW-1:0] yc_re2_q, yc_im2_q;
+  trig_t cos2_q[NumCand];
+  trig_t sin2_q[NumCand];
+  logic twice2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v1_q) begin
+      yc_re2_q <= rd_data_i.re;
+      yc_im2_q <= rd_data_i.im;
+      for (int j = 0; j < NumCand; j++) begin
+        cos2_q[j] <= table_at(cos_fold1_q[j]);
+        sin2_q[j] <= table_at(sin_fold1_q[j]);
+      end
+      twice2_q <= twice1_q;
+    end
+  end
+
+  // STAGE 3 PRODUCTS
+  logic signed [ProdW-1:0] prod_c3_q[NumCand];
+  logic signed [ProdW-1:0] prod_s3_q[NumCand];
+  logic twice3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v2_q) begin
+      for (int j = 0; j < NumCand; j++) begin
+        prod_c3_q[j] <= yc_re2_q * cos2_q[j];
+        prod_s3_q[j] <= yc_im2_q * sin2_q[j];
+      end
+      twice3_q <= twice2_q;
+    end
+  end
+
+  // STAGE 4 DIFFERENCE
+  logic signed [TermDiffW-1:0] diff4_q[NumCand];
+  logic twice4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v3_q) begin
+      for (int j = 0; j < NumCand; j++) begin
+        diff4_q[j] <= TermDiffW'(prod_c3_q[j]) - TermDiffW'(prod_s3_q[j]);
+      end
+      twice4_q <= twice3_q;
+    end
+  end
+
+  // STAGE 5 ACCUMULATE
+  logic signed [SW-1:0] sum_q[NumCand];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
+    end else if (load_q) begin
+      for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
+    end else if (v4_q) begin
+      for (int j = 0; j < NumCand; j++) begin
+        sum_q[j] <= sum_q[j] + (twice4_q ? (SW'(diff4_q[j]) <<< 1) : SW'(diff4_q[j]));
+      end
+    end
+  end
+
+  assign refined_valid_o = (state_q == Hold);
+  assign refined_o.ctx = ctx_q;
+  assign refined_o.nc = nc_q;
+  for (genvar j = 0; j < NumCand; j++) begin : g_sum
+    assign refined_o.sums[j] = sum_q[j];
+  end
+
+  `LH_ASSERT(PassOrder, load_q |-> (ctx_i[rd_buf_q].id == peak_id_i), clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(RefinedHeld, refined_valid_o, refined_ready_i, refined_o, clk_i, rst_ni)
+  `LH_ASSERT(ReadWhileFull, rd_req_o |-> full_i[rd_buf_q], clk_i, rst_ni)
+
+endmodule
