@@ -9,10 +9,12 @@ VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 UNITS := front ring sched fft of cstore out
 VARIANTS := c r
 
-unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) $(wildcard rtl/$(1)/*_pkg.sv) \
-               $(filter-out %_pkg.sv,$(wildcard rtl/$(1)/*.sv))
+unit_dir = $(if $(filter bch,$(1)),rtl/cstore/bch,rtl/$(1))
+unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) \
+               $(wildcard $(call unit_dir,$(1))/*_pkg.sv) \
+               $(filter-out %_pkg.sv,$(wildcard $(call unit_dir,$(1))/*.sv))
 
-.PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS) bch)
 all: lint test elab
 
 # LINT
@@ -41,7 +43,7 @@ accept: accept-top
 
 # A unit test is dv/unit/NAME/tb_NAME.sv. An optional prep.py writes its inputs into the build
 # folder first, and an optional check.py reads what the simulation wrote there.
-$(addprefix unit-,$(UNITS)): unit-%:
+$(addprefix unit-,$(UNITS) bch): unit-%:
 	@mkdir -p $(BUILD)/unit_$*
 	@$(VERILATOR) $(VFLAGS) -Irtl/include --top-module tb_$* -Mdir $(BUILD)/unit_$*/obj \
 	  $(call unit_sources,$*) $(wildcard dv/unit/$*/*.sv) -o ../sim > $(BUILD)/unit_$*/build.log 2>&1 \

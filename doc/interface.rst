@@ -769,8 +769,11 @@ read as zero.
      - 0
      - 12:0: set degraded
 
-Counters wrap. The error log window, the -R selection registers and the classifier controls
-are added with the units that use them.
+Counters wrap. A read of a write-only register returns zero without an error. A clear of an
+IRQ_STATUS bit in the same cycle as a new cause of that bit leaves it set. IRQ_STATUS bit 0 is
+set by event records only. CS_STATUS[7:4] keeps the last loading set when none is loading. The
+error log window, the -R selection registers and the classifier controls are added with the
+units that use them.
 
 Coefficient sets
 ----------------
@@ -827,7 +830,8 @@ These accesses complete with PSLVERR and change nothing:
   above the set's CRC word;
 * a commit while no set is loading, of a set other than the loading one, while BEGIN_PENDING
   is 1 or while COMMIT_BUSY is 1;
-* a begin or commit of a set above 12, or of set 12 in -R.
+* a begin or commit of a set above 12, or of set 12 in -R;
+* a CS_CMD write with OP 0 or 3, and a CS_WDATA_HI write while COMMIT_BUSY is 1.
 
 Shared resources
 ----------------

@@ -273,6 +273,7 @@ package lh_pkg;
   localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h01C;
   localparam logic [ApbAddrW-1:0] RegIrqMask = 12'h020;
   localparam logic [ApbAddrW-1:0] RegSeqNext = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegEventCycles = 12'h028;
   localparam logic [ApbAddrW-1:0] RegThreshBase = 12'h040;
   localparam logic [ApbAddrW-1:0] RegHoldoffBase = 12'h080;
   localparam logic [ApbAddrW-1:0] RegFirTapBase = 12'h100;

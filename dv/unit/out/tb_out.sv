@@ -1,0 +1,1095 @@
+// Unit testbench of lh_out.
+`timescale 1ns / 1ps
+
+module tb_out;
+  import lh_pkg::*;
+
+  localparam int NumDesc = 160;
+  localparam int HdrBits = $bits(lh_rec_hdr_t);
+  localparam int ChBits = $bits(lh_ch_result_t);
+  localparam int ResetAtRecord = 70;
+  localparam int ResetAtWord = 20;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_async_n;
+  logic rst_n;
+
+  lh_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_async_n),
+      .rst_no(rst_n)
+  );
+
+  // DUT SIGNALS
+  logic [ApbAddrW-1:0] paddr;
+  logic psel;
+  logic psel_r;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [31:0] prdata_r;
+  logic pready_r;
+  logic pslverr_r;
+  logic [31:0] tdata;
+  logic tvalid;
+  logic tready;
+  logic tlast;
+  logic irq;
+  lh_cfg_t cfg;
+  logic [ThrW-1:0] thresh[NumCh];
+  logic [HoldoffW-1:0] holdoff[NumCh];
+  logic [FirTapW-1:0] fir_tap[FirTaps];
+  logic rec_valid;
+  logic rec_ready;
+  lh_rec_hdr_t rec_hdr;
+  lh_ch_result_t rec_ch[NumCh];
+  logic cs_cmd_valid;
+  lh_cs_cmd_t cs_cmd;
+  logic cs_wr_valid;
+  logic cs_wr_ready;
+  lh_cs_wr_t cs_wr;
+  lh_cs_status_t cs_status;
+  logic cs_load_done;
+  logic cs_load_fail;
+  logic armed;
+  logic queue_empty;
+  logic [SeqW-1:0] seq_next;
+  logic [31:0] event_cycles;
+  logic [ChW-1:0] bus_err;
+  logic ring_cor;
+  logic ring_unc;
+  logic cs_cor;
+  logic cs_unc;
+  logic retry;
+  logic check_fail;
+
+  // unused outputs of the -R instance
+  logic [31:0] r_tdata;
+  logic r_tvalid;
+  logic r_tlast;
+  logic r_irq;
+  lh_cfg_t r_cfg;
+  logic [ThrW-1:0] r_thresh[NumCh];
+  logic [HoldoffW-1:0] r_holdoff[NumCh];
+  logic [FirTapW-1:0] r_fir_tap[FirTaps];
+  logic r_rec_ready;
+  logic r_cmd_valid;
+  lh_cs_cmd_t r_cmd;
+  logic r_wr_valid;
+  lh_cs_wr_t r_wr;
+
+  lh_ch_result_t idle_ch[NumCh];
+  assign idle_ch = '{default: '0};
+
+  lh_out #(
+      .Variant(VariantC)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .paddr_i(paddr),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(3'b000),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .m_axis_tdata_o(tdata),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tlast_o(tlast),
+      .irq_o(irq),
+      .cfg_o(cfg),
+      .thresh_o(thresh),
+      .holdoff_o(holdoff),
+      .fir_tap_o(fir_tap),
+      .rec_valid_i(rec_valid),
+      .rec_ready_o(rec_ready),
+      .rec_hdr_i(rec_hdr),
+      .rec_ch_i(rec_ch),
+      .cs_cmd_valid_o(cs_cmd_valid),
+      .cs_cmd_o(cs_cmd),
+      .cs_wr_valid_o(cs_wr_valid),
+      .cs_wr_ready_i(cs_wr_ready),
+      .cs_wr_o(cs_wr),
+      .cs_status_i(cs_status),
+      .cs_load_done_i(cs_load_done),
+      .cs_load_fail_i(cs_load_fail),
+      .armed_i(armed),
+      .queue_empty_i(queue_empty),
+      .seq_next_i(seq_next),
+      .event_cycles_i(event_cycles),
+      .bus_err_i(bus_err),
+      .ring_cor_i(ring_cor),
+      .ring_unc_i(ring_unc),
+      .cs_cor_i(cs_cor),
+      .cs_unc_i(cs_unc),
+      .retry_i(retry),
+      .check_fail_i(check_fail)
+  );
+
+  lh_out #(
+      .Variant(VariantR)
+  ) u_dut_r (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .paddr_i(paddr),
+      .psel_i(psel_r),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(3'b000),
+      .prdata_o(prdata_r),
+      .pready_o(pready_r),
+      .pslverr_o(pslverr_r),
+      .m_axis_tdata_o(r_tdata),
+      .m_axis_tvalid_o(r_tvalid),
+      .m_axis_tready_i(1'b1),
+      .m_axis_tlast_o(r_tlast),
+      .irq_o(r_irq),
+      .cfg_o(r_cfg),
+      .thresh_o(r_thresh),
+      .holdoff_o(r_holdoff),
+      .fir_tap_o(r_fir_tap),
+      .rec_valid_i(1'b0),
+      .rec_ready_o(r_rec_ready),
+      .rec_hdr_i('0),
+      .rec_ch_i(idle_ch),
+      .cs_cmd_valid_o(r_cmd_valid),
+      .cs_cmd_o(r_cmd),
+      .cs_wr_valid_o(r_wr_valid),
+      .cs_wr_ready_i(1'b1),
+      .cs_wr_o(r_wr),
+      .cs_status_i(cs_status),
+      .cs_load_done_i(1'b0),
+      .cs_load_fail_i(1'b0),
+      .armed_i(1'b0),
+      .queue_empty_i(1'b1),
+      .seq_next_i('0),
+      .event_cycles_i('0),
+      .bus_err_i('0),
+      .ring_cor_i(1'b0),
+      .ring_unc_i(1'b0),
+      .cs_cor_i(1'b0),
+      .cs_unc_i(1'b0),
+      .retry_i(1'b0),
+      .check_fail_i(1'b0)
+  );
+
+  // BOOKKEEPING
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endtask
+
+  // REGISTER MODEL
+  // Written from the register map: access, field mask and reset value of every register.
+  typedef enum {
+    AccRw,
+    AccRo,
+    AccWo,
+    AccW1c
+  } access_e;
+
+  typedef struct {
+    access_e acc;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_desc_t;
+
+  reg_desc_t map[int];
+  logic [31:0] model[int];
+
+  function automatic void build_map();
+    map[12'h000] = '{AccRo, 32'hFFFF_FFFF, 32'h4C48_5344};
+    map[12'h004] = '{AccRo, 32'h0000_FF01, 32'h0000_0C00};
+    map[12'h008] = '{AccRw, 32'h0000_0001, 32'h0};
+    map[12'h00C] = '{AccRw, 32'h0000_0FFF, 32'h0000_0FFF};
+    map[12'h010] = '{AccRw, 32'h0000_0F0F, 32'h0000_0102};
+    map[12'h014] = '{AccRw, 32'h07FF_07FF, 32'h07FF_0000};
+    map[12'h018] = '{AccRo, 32'h0000_0007, 32'h0};
+    map[12'h01C] = '{AccW1c, 32'h0000_000F, 32'h0};
+    map[12'h020] = '{AccRw, 32'h0000_000F, 32'h0};
+    map[12'h024] = '{AccRo, 32'hFFFF_FFFF, 32'h0};
+    map[12'h028] = '{AccRo, 32'hFFFF_FFFF, 32'h0};
+    for (int c = 0; c < 12; c++) begin
+      map[12'h040+4*c] = '{AccRw, 32'hFFFF_FFFF, 32'h7FFF_FFFF};
+      map[12'h080+4*c] = '{AccRw, 32'h0000_FFFF, 32'd16};
+    end
+    for (int k = 0; k < 64; k++) begin
+      map[12'h100+4*k] = '{AccRw, 32'h0000_FFFF, 32'h0};
+    end
+    for (int a = 12'h200; a <= 12'h224; a += 4) begin
+      map[a] = '{AccRo, 32'hFFFF_FFFF, 32'h0};
+    end
+    map[12'h300] = '{AccWo, 32'h0000_030F, 32'h0};
+    map[12'h304] = '{AccRw, 32'h0000_07FF, 32'h0};
+    map[12'h308] = '{AccRw, 32'hFFFF_FFFF, 32'h0};
+    map[12'h30C] = '{AccWo, 32'h0007_FFFF, 32'h0};
+    map[12'h310] = '{AccRw, 32'hFFFF_FFFF, 32'h0};
+    map[12'h314] = '{AccRo, 32'h0000_00FF, 32'h0};
+    map[12'h318] = '{AccRo, 32'h0000_1FFF, 32'h0};
+    map[12'h31C] = '{AccRo, 32'h0000_1FFF, 32'h0};
+    map[12'h320] = '{AccRo, 32'h0000_1FFF, 32'h0};
+  endfunction
+
+  function automatic void model_reset();
+    foreach (map[a]) model[a] = map[a].reset;
+  endfunction
+
+  // live value of a read-only register from the inputs the testbench drives
+  function automatic logic [31:0] live_value(input int a);
+    case (a)
+      12'h018: return {29'b0, 1'b1, queue_empty, armed};
+      12'h024: return seq_next;
+      12'h028: return event_cycles;
+      12'h314:
+      return {
+        24'b0,
+        cs_status.loading_set,
+        cs_status.load_ready,
+        cs_status.commit_fail,
+        cs_status.commit_busy,
+        cs_status.begin_pending
+      };
+      12'h318: return {19'b0, cs_status.valid};
+      12'h31C: return {19'b0, cs_status.loading};
+      12'h320: return {19'b0, cs_status.degraded};
+      default: return model[a];
+    endcase
+  endfunction
+
+  function automatic logic [31:0] expected_read(input int a);
+    if (map[a].acc == AccWo) return '0;
+    return live_value(a) & map[a].mask;
+  endfunction
+
+  // APB BFM
+  // Stimulus changes at the falling edge, so every signal is stable around the rising edge.
+  task automatic apb(input logic write, input logic [11:0] a, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err,
+                     output int waits);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = a;
+    pwdata = data;
+    pstrb = write ? strb : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    waits = 0;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] a, input logic [31:0] data, output logic err);
+    logic [31:0] unused;
+    int waits;
+    apb(1'b1, a, data, 4'hF, unused, err, waits);
+  endtask
+
+  task automatic apb_read(input logic [11:0] a, output logic [31:0] data, output logic err);
+    int waits;
+    apb(1'b0, a, 32'h0, 4'h0, data, err, waits);
+  endtask
+
+  task automatic expect_write(input logic [11:0] a, input logic [31:0] data, input bit want_err,
+                              input string what);
+    logic err;
+    apb_write(a, data, err);
+    check(err == want_err, $sformatf(
+          "%s: write 0x%03x pslverr %0b, expected %0b", what, a, err, want_err));
+    if (!err && map.exists(a)) begin
+      if (map[a].acc == AccRw) model[a] = data & map[a].mask;
+      if (map[a].acc == AccW1c) model[a] = model[a] & ~data;
+    end
+  endtask
+
+  task automatic expect_read(input logic [11:0] a, input string what);
+    logic [31:0] data;
+    logic err;
+    logic [31:0] want;
+    apb_read(a, data, err);
+    want = expected_read(a);
+    check(!err && data == want, $sformatf(
+          "%s: read 0x%03x = %08x err %0b, expected %08x", what, a, data, err, want));
+  endtask
+
+  task automatic check_all_registers(input string what);
+    foreach (map[a]) expect_read(12'(a), what);
+  endtask
+
+  task automatic check_config_outputs(input string what);
+    bit ok;
+    ok = (cfg.run == model[12'h008][0]) && (cfg.ch_en == model[12'h00C][11:0]) &&
+        (cfg.coinc_win == model[12'h010][3:0]) && (cfg.coinc_mult == model[12'h010][11:8]) &&
+        (cfg.delay_min == model[12'h014][10:0]) && (cfg.delay_max == model[12'h014][26:16]);
+    for (int c = 0; c < 12; c++) begin
+      ok &= (thresh[c] == model[12'h040+4*c]);
+      ok &= (holdoff[c] == model[12'h080+4*c][15:0]);
+    end
+    for (int k = 0; k < 64; k++) ok &= (fir_tap[k] == model[12'h100+4*k][15:0]);
+    check(ok, {what, ": configuration outputs differ from the register model"});
+  endtask
+
+  // STORE COMMAND MONITOR
+  int cmd_count = 0;
+  int wr_count = 0;
+  lh_cs_cmd_t last_cmd;
+  lh_cs_wr_t last_wr;
+
+  always @(posedge clk) begin
+    if (rst_n && cs_cmd_valid) begin
+      cmd_count++;
+      last_cmd = cs_cmd;
+    end
+    if (rst_n && cs_wr_valid && cs_wr_ready) begin
+      wr_count++;
+      last_wr = cs_wr;
+    end
+  end
+
+  // RECORD SOURCE AND SINK
+  logic [HdrBits-1:0] desc_hdr[NumDesc];
+  logic [NumCh*ChBits-1:0] desc_ch[NumDesc];
+  int next_desc = 0;
+  int handed = 0;
+  int received = 0;
+  int sink_pattern = 0;
+  bit source_on = 1'b0;
+  bit source_eager = 1'b0;
+  int source_limit = NumDesc;
+  bit log_records = 1'b1;
+  int busy_cycles = 0;
+  int words_taken = 0;
+  int fd;
+  logic [31:0] rec_words[$];
+  bit in_reset_phase = 1'b0;
+  logic hold_valid;
+  bit clocked_in_reset = 1'b0;
+  logic [31:0] hold_data;
+  logic hold_last;
+
+  always @(negedge clk) begin
+    int roll;
+    roll = $urandom_range(0, 99);
+    case (sink_pattern)
+      0: tready = 1'b1;
+      1: tready = (roll < 50);
+      2: tready = (($time / 10) % 5 == 0);
+      3: tready = (($time / 10) % 160) > 120;
+      default: tready = (($time / 10) % 2 == 0);
+    endcase
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      rec_valid = 1'b0;
+    end else if (source_on && !rec_valid && next_desc < source_limit &&
+                 (source_eager || $urandom_range(
+            0, 3
+        ) == 0)) begin
+      rec_valid = 1'b1;
+      rec_hdr   = desc_hdr[next_desc];
+      for (int c = 0; c < NumCh; c++) rec_ch[c] = desc_ch[next_desc][c*ChBits+:ChBits];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      #1;
+      rec_valid = 1'b0;
+      next_desc++;
+      handed++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Flops that start with reset already low are first cleared at this edge.
+      if (clocked_in_reset) begin
+        check(!tvalid && !tlast, "AXI valid or last high in reset");
+        check(!rec_ready, "descriptor ready in reset");
+      end
+      clocked_in_reset = 1'b1;
+      hold_valid = 1'b0;
+    end else begin
+      if (hold_valid) begin
+        check(tvalid && tdata == hold_data && tlast == hold_last,
+              "AXI word changed or dropped before it was accepted");
+      end
+      hold_valid = tvalid && !tready;
+      hold_data  = tdata;
+      hold_last  = tlast;
+      if (words_taken > 0) busy_cycles++;
+      if (tvalid && tready) begin
+        rec_words.push_back(tdata);
+        words_taken++;
+        if (tlast) begin
+          if (log_records) begin
+            $fwrite(fd, "R");
+            foreach (rec_words[i]) $fwrite(fd, " %08x", rec_words[i]);
+            $fwrite(fd, "\n");
+          end
+          rec_words.delete();
+          received++;
+        end
+      end
+    end
+  end
+
+  // MAIN SEQUENCE
+  logic [31:0] rd;
+  logic err;
+  int waits;
+
+  initial begin
+    // A falling edge before the first clock edge resets the synchronizer from any initial state.
+    rst_async_n = 1'b1;
+    #1;
+    rst_async_n = 1'b0;
+    build_map();
+    fd = $fopen("records.txt", "w");
+    $readmemh("desc_hdr.hex", desc_hdr);
+    $readmemh("desc_ch.hex", desc_ch);
+    psel = 1'b0;
+    psel_r = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    rec_valid = 1'b0;
+    rec_hdr = '0;
+    rec_ch = '{default: '0};
+    cs_wr_ready = 1'b1;
+    cs_status = '0;
+    cs_load_done = 1'b0;
+    cs_load_fail = 1'b0;
+    armed = 1'b0;
+    queue_empty = 1'b1;
+    seq_next = 32'h1234_5678;
+    event_cycles = 32'd39_876;
+    bus_err = '0;
+    {ring_cor, ring_unc, cs_cor, cs_unc, retry, check_fail} = '0;
+
+    // first access: set up during reset, access phase held until the first cycle after it
+    rst_async_n = 1'b0;
+    repeat (3) @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h000;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_async_n = 1'b1;
+    waits = 0;
+    while (!pready) begin
+      check(!pslverr && !tvalid && !irq, "outputs not low in reset");
+      @(negedge clk);
+      waits++;
+    end
+    check(rst_n, "pready high before the end of reset");
+    check(waits == 2, $sformatf("pready rose %0d cycles after reset release, expected 2", waits));
+    check(prdata == 32'h4C48_5344 && !pslverr, "ID read in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // a write whose access phase is the first cycle after a second reset
+    @(negedge clk);
+    rst_async_n = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = 12'h00C;
+    pwdata = 32'h0000_0A5A;
+    pstrb = 4'hF;
+    rst_async_n = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    while (!rst_n) @(negedge clk);
+    check(pready && !pslverr, "write in the first cycle after reset not completed at once");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    check(cfg.ch_en == 12'hA5A, "CH_EN write in the first cycle after reset lost");
+
+    // RESET VALUES
+    rst_async_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_async_n = 1'b1;
+    model_reset();
+    check_all_registers("reset value");
+    check_config_outputs("reset");
+    run_variant_r_checks();
+
+    // READ-WRITE REGISTERS
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (map[a]) begin
+        if (map[a].acc == AccRw) expect_write(12'(a), $urandom(), 1'b0, "random write");
+      end
+      check_all_registers("read back");
+      check_config_outputs("after writes");
+    end
+
+    // PSLVERR
+    run_error_checks();
+
+    // STORE LOAD PATH
+    run_store_checks();
+
+    // RANDOM ACCESSES
+    run_random_checks();
+
+    // COUNTERS, INTERRUPT AND TMR
+    run_counter_checks();
+
+    // RECORDS
+    run_record_checks();
+
+    $fclose(fd);
+    $display("tb_out: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_out: FAIL");
+    $display("tb_out: PASS");
+    $finish;
+  end
+
+  // VARIANT R
+  task automatic run_variant_r_checks();
+    logic [31:0] data;
+    int waits;
+    psel_r = 1'b1;
+    apb_r(1'b0, 12'h004, 32'h0, data, err);
+    check(data == 32'h0000_0C01 && !err, $sformatf("-R CONFIG reads %08x", data));
+    cs_status = '0;
+    apb_r(1'b1, 12'h300, 32'h0000_010C, data, err);
+    check(err, "-R begin of set 12 not refused");
+    apb_r(1'b1, 12'h300, 32'h0000_010B, data, err);
+    check(!err, "-R begin of set 11 refused");
+    psel_r = 1'b0;
+  endtask
+
+  task automatic apb_r(input logic write, input logic [11:0] a, input logic [31:0] data,
+                       output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    psel_r  = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = a;
+    pwdata  = data;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready_r) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata = prdata_r;
+    err   = pslverr_r;
+    @(posedge clk);
+    #1;
+    psel_r  = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // ERROR RESPONSES
+  task automatic run_error_checks();
+    logic [31:0] saved[int];
+    int cmds;
+    foreach (model[a]) saved[a] = model[a];
+
+    // unmapped addresses, read and write
+    for (int a = 0; a < 4096; a += 4) begin
+      if (!map.exists(a)) begin
+        apb_read(12'(a), rd, err);
+        check(err && rd == 0, $sformatf("unmapped read 0x%03x not refused", a));
+        expect_write(12'(a), 32'hFFFF_FFFF, 1'b1, "unmapped write");
+      end
+    end
+
+    // read-only registers
+    foreach (map[a]) begin
+      if (map[a].acc == AccRo) expect_write(12'(a), 32'h0, 1'b1, "read-only write");
+    end
+
+    // partial strobes, with a legal begin as the CS_CMD data
+    cmds = cmd_count;
+    foreach (map[a]) begin
+      if (map[a].acc != AccRo) begin
+        for (int s = 0; s < 15; s++) begin
+          apb(1'b1, 12'(a), (a == 12'h300) ? 32'h0000_0101 : ~model[a], 4'(s), rd, err, waits);
+          check(err, $sformatf("write 0x%03x with strobes %04b not refused", a, s));
+        end
+      end
+    end
+    @(posedge clk);
+    #1;
+    check(cmd_count == cmds && wr_count == 0, "a write with partial strobes reached the store");
+    check_all_registers("after refused writes");
+    foreach (model[a]) check(model[a] == saved[a], "model changed by refused writes");
+
+    // illegal store commands, each against the status that makes it illegal
+    cmds = cmd_count;
+    cs_status = '0;
+    expect_write(12'h300, 32'h0000_000D | (1 << 8), 1'b1, "begin of set 13");
+    expect_write(12'h300, 32'h0000_000F | (1 << 8), 1'b1, "begin of set 15");
+    expect_write(12'h300, 32'h0000_0003, 1'b1, "op 0");
+    expect_write(12'h300, 32'h0000_0303, 1'b1, "op 3");
+    expect_write(12'h300, 32'h0000_0203, 1'b1, "commit with no set loading");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write with no set loading");
+    cs_status.loading_any = 1'b1;
+    cs_status.loading_set = 4'd3;
+    cs_status.loading = 13'h8;
+    expect_write(12'h300, 32'h0000_0104, 1'b1, "begin while another set loads");
+    expect_write(12'h300, 32'h0000_0204, 1'b1, "commit of a set that is not loading");
+    cs_status.begin_pending = 1'b1;
+    expect_write(12'h300, 32'h0000_0203, 1'b1, "commit while begin pending");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write while begin pending");
+    cs_status.begin_pending = 1'b0;
+    cs_status.commit_busy   = 1'b1;
+    expect_write(12'h300, 32'h0000_0203, 1'b1, "commit while commit busy");
+    expect_write(12'h300, 32'h0000_0103, 1'b1, "begin while commit busy");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write while commit busy");
+    cs_status.commit_busy = 1'b0;
+    expect_write(12'h304, 32'd1027, 1'b0, "CS_ADDR at the CRC word");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write at the CRC word of a channel set");
+    expect_write(12'h304, 32'd2047, 1'b0, "CS_ADDR beyond the set");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write beyond a channel set");
+    cs_status.loading_set = 4'd12;
+    cs_status.loading = 13'h1000;
+    expect_write(12'h304, 32'd463, 1'b0, "CS_ADDR at the classifier CRC word");
+    expect_write(12'h30C, 32'h0, 1'b1, "word write at the classifier CRC word");
+    check(cmd_count == cmds && wr_count == 0, "a refused store access reached the store");
+
+    // legal commands
+    cs_status = '0;
+    expect_write(12'h310, 32'hCAFE_F00D, 1'b0, "CS_CRC");
+    expect_write(12'h300, 32'h0000_0105, 1'b0, "begin of set 5");
+    @(posedge clk);
+    #1;
+    check(cmd_count == cmds + 1 && last_cmd.op == CsOpBegin && last_cmd.set == 4'd5,
+          "begin command not passed on");
+    cs_status.loading_any   = 1'b1;
+    cs_status.loading_set   = 4'd5;
+    cs_status.begin_pending = 1'b1;
+    expect_write(12'h300, 32'h0000_0105, 1'b0, "begin of the loading set restarts");
+    cs_status.begin_pending = 1'b0;
+    expect_write(12'h300, 32'h0000_0205, 1'b0, "commit of the loading set");
+    @(posedge clk);
+    #1;
+    check(
+        cmd_count == cmds + 3 && last_cmd.op == CsOpCommit && last_cmd.set == 4'd5 &&
+          last_cmd.crc == 32'hCAFE_F00D,
+        "commit command not passed on");
+    cs_status.loading_set = 4'd12;
+    expect_write(12'h300, 32'h0000_020C, 1'b0, "commit of the classifier set in -C");
+    cs_status = '0;
+  endtask
+
+  // STORE WORD WRITES
+  task automatic run_store_checks();
+    int writes;
+    cs_status = '0;
+    cs_status.loading_any = 1'b1;
+    cs_status.loading_set = 4'd7;
+    expect_write(12'h304, 32'd1025, 1'b0, "CS_ADDR");
+    expect_write(12'h308, 32'h89AB_CDEF, 1'b0, "CS_WDATA_LO");
+    writes = wr_count;
+    cs_wr_ready = 1'b0;
+    fork
+      apb(1'b1, 12'h30C, 32'hFFF5_4321, 4'hF, rd, err, waits);
+      begin
+        repeat (6) @(negedge clk);
+        check(psel && penable && !pready && cs_wr_valid, "pready not low while the store is full");
+        cs_wr_ready = 1'b1;
+      end
+    join
+    check(!err && waits == 4, $sformatf("stalled word write: err %0b, %0d wait cycles", err, waits
+          ));
+    check(
+        wr_count == writes + 1 && last_wr.word == 11'd1025 &&
+          last_wr.payload == 51'h5_4321_89AB_CDEF,
+        "word write content");
+    model[12'h304] = 32'd1026;
+    expect_read(12'h304, "CS_ADDR after a word write");
+    expect_write(12'h30C, 32'h0000_0001, 1'b0, "word write 1026");
+    check(wr_count == writes + 2 && last_wr.word == 11'd1026, "second word write");
+    model[12'h304] = 32'd1027;
+    expect_write(12'h30C, 32'h0, 1'b1, "word write after the last word");
+    expect_read(12'h304, "CS_ADDR stops at the CRC word");
+    cs_status = '0;
+  endtask
+
+  // RANDOM ACCESSES
+  // Legality of store accesses as the load protocol states it, for the -C variant.
+  function automatic bit cmd_legal(input logic [31:0] data, input lh_cs_status_t st);
+    logic [1:0] op;
+    logic [3:0] set;
+    op  = data[9:8];
+    set = data[3:0];
+    if (set > 4'd12) return 1'b0;
+    if (op == 2'd1) return !st.commit_busy && !(st.loading_any && st.loading_set != set);
+    if (op == 2'd2)
+      return st.loading_any && !st.begin_pending && !st.commit_busy && st.loading_set == set;
+    return 1'b0;
+  endfunction
+
+  function automatic bit word_write_legal(input lh_cs_status_t st, input logic [31:0] addr);
+    int crc_word;
+    crc_word = (st.loading_set == 4'd12) ? 463 : 1027;
+    return st.loading_any && !st.begin_pending && !st.commit_busy && addr < crc_word;
+  endfunction
+
+  bit random_ready = 1'b0;
+
+  always @(negedge clk) begin
+    if (random_ready) cs_wr_ready = ($urandom_range(0, 9) < 6);
+  end
+
+  task automatic run_random_checks();
+    int keys  [$];
+    int counts[string];
+    foreach (map[a]) keys.push_back(a);
+    random_ready = 1'b1;
+    for (int n = 0; n < 4000; n++) begin
+      int a;
+      logic write;
+      logic [31:0] data;
+      logic [3:0] strb;
+      bit want_err;
+      bit legal_store;
+      int cmds;
+      int writes;
+      logic [31:0] want;
+      int waits;
+
+      // store state seen by this access
+      cs_status = '0;
+      cs_status.loading_any = ($urandom_range(0, 2) != 0);
+      cs_status.loading_set = 4'($urandom_range(0, 12));
+      cs_status.begin_pending = ($urandom_range(0, 7) == 0);
+      cs_status.commit_busy = ($urandom_range(0, 7) == 0);
+      cs_status.commit_fail = 1'($urandom_range(0, 1));
+      cs_status.load_ready = 1'($urandom_range(0, 1));
+      cs_status.valid = 13'($urandom());
+      cs_status.loading = 13'($urandom());
+      cs_status.degraded = 13'($urandom());
+
+      a = ($urandom_range(0, 3) != 0) ? keys[$urandom_range(0, keys.size()-1)] :
+          4 * $urandom_range(0, 1023);
+      if ($urandom_range(0, 3) == 0) a = ($urandom_range(0, 1) == 0) ? 12'h300 : 12'h30C;
+      if ($urandom_range(0, 9) == 0) a = 12'h304;
+      write = ($urandom_range(0, 1) == 0);
+      strb  = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
+      data  = $urandom();
+      if (a == 12'h300) data = {22'b0, 2'($urandom_range(0, 3)), 4'b0, 4'($urandom_range(0, 15))};
+      if (a == 12'h304) data = $urandom_range(0, 1100);
+
+      // expected response from the register map
+      legal_store = 1'b1;
+      if (a == 12'h300) legal_store = cmd_legal(data, cs_status);
+      if (a == 12'h30C) legal_store = word_write_legal(cs_status, model[12'h304]);
+      if (!map.exists(a)) want_err = 1'b1;
+      else if (!write) want_err = 1'b0;
+      else want_err = (map[a].acc == AccRo) || (strb != 4'hF) || !legal_store;
+
+      cmds   = cmd_count;
+      writes = wr_count;
+      want   = map.exists(a) ? expected_read(a) : 32'h0;
+      apb(write, 12'(a), data, strb, rd, err, waits);
+      @(posedge clk);
+      #1;
+      check(err == want_err, $sformatf(
+            "random %s 0x%03x data %08x strb %04b: err %0b",
+            write ? "write" : "read",
+            a,
+            data,
+            strb,
+            err
+            ));
+      if (!write)
+        check(rd == want, $sformatf("random read 0x%03x = %08x, expected %08x", a, rd, want));
+      check(cmd_count == cmds + int'(write && a == 12'h300 && !want_err),
+            "store command issued against the legality rules");
+      check(wr_count == writes + int'(write && a == 12'h30C && !want_err),
+            "word write issued against the legality rules");
+      if (write && !want_err) begin
+        if (map[a].acc == AccRw) model[a] = data & map[a].mask;
+        if (map[a].acc == AccW1c) model[a] = model[a] & ~data;
+        if (a == 12'h30C) begin
+          check(
+              last_wr.word == model[12'h304][10:0] &&
+                    last_wr.payload == {data[18:0], model[12'h308]},
+              "random word write content");
+          model[12'h304] = (model[12'h304] + 1) & 32'h7FF;
+        end
+        if (a == 12'h300) begin
+          check(
+              last_cmd.op == lh_cs_op_e'(data[9:8]) && last_cmd.set == data[3:0] &&
+                    last_cmd.crc == model[12'h310],
+              "random store command content");
+        end
+      end
+      counts[want_err?"refused" : "completed"]++;
+      if (write && (a == 12'h300 || a == 12'h30C)) counts[want_err?"store refused" : "store"]++;
+    end
+    random_ready = 1'b0;
+    cs_wr_ready = 1'b1;
+    cs_status = '0;
+    check_all_registers("after random accesses");
+    check_config_outputs("after random accesses");
+    check(counts["store"] > 50 && counts["store refused"] > 50, "random store accesses too few");
+    $display("random: %0d completed, %0d refused, %0d store accesses taken, %0d refused",
+             counts["completed"], counts["refused"], counts["store"], counts["store refused"]);
+  endtask
+
+  // COUNTERS
+  task automatic pulse_inputs(input int n);
+    for (int i = 0; i < n; i++) begin
+      @(negedge clk);
+      bus_err = 4'(i % 4);
+      ring_cor = (i % 2 == 0);
+      ring_unc = (i % 3 == 0);
+      cs_cor = (i % 5 == 0);
+      cs_unc = (i % 7 == 0);
+      retry = 1'b1;
+      check_fail = (i < 3);
+    end
+    @(negedge clk);
+    bus_err = '0;
+    {ring_cor, ring_unc, cs_cor, cs_unc, retry, check_fail} = '0;
+  endtask
+
+  task automatic run_counter_checks();
+    int n = 30;
+    int tmr_upsets;
+    logic [31:0] upset_value;
+    int want[int];
+    pulse_inputs(n);
+    want[12'h208] = 0;
+    for (int i = 0; i < n; i++) want[12'h208] += i % 4;
+    want[12'h210] = (n + 1) / 2;
+    want[12'h214] = (n + 2) / 3;
+    want[12'h218] = (n + 4) / 5;
+    want[12'h21C] = (n + 6) / 7;
+    want[12'h220] = n;
+    want[12'h224] = 3;
+    foreach (want[a]) begin
+      apb_read(12'(a), rd, err);
+      check(rd == want[a], $sformatf("counter 0x%03x = %0d, expected %0d", a, rd, want[a]));
+      model[a] = want[a];
+    end
+
+    // TMR copy upsets: counted per cycle, outputs keep the voted value
+    apb_read(12'h20C, rd, err);
+    check(rd == 0, "CNT_TMR not zero before any upset");
+    tmr_upsets = 0;
+    @(negedge clk);
+    force u_dut.u_regs.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q = 32'h0;
+    repeat (3) @(negedge clk);
+    check(thresh[3] == model[12'h04C], "voted threshold followed an upset copy");
+    release u_dut.u_regs.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q;
+    @(negedge clk);
+    tmr_upsets += 4;
+    upset_value = ~model[12'h008];
+    force u_dut.u_regs.u_ctrl.g_copy[0].u_copy.copy_q = upset_value[0];
+    @(negedge clk);
+    release u_dut.u_regs.u_ctrl.g_copy[0].u_copy.copy_q;
+    @(negedge clk);
+    tmr_upsets += 2;
+    upset_value = ~model[12'h1FC];
+    force u_dut.u_regs.g_tap[63].u_tap.g_copy[2].u_copy.copy_q = upset_value[15:0];
+    @(negedge clk);
+    release u_dut.u_regs.g_tap[63].u_tap.g_copy[2].u_copy.copy_q;
+    @(negedge clk);
+    tmr_upsets += 2;
+    force u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q = 4'hF;
+    @(negedge clk);
+    release u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q;
+    @(negedge clk);
+    tmr_upsets += 2;
+    upset_value = ~model[12'h310];
+    force u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q = upset_value;
+    @(negedge clk);
+    release u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q;
+    @(negedge clk);
+    tmr_upsets += 2;
+    repeat (2) @(negedge clk);
+    apb_read(12'h20C, rd, err);
+    check(rd == tmr_upsets, $sformatf("CNT_TMR = %0d after upsets, expected %0d", rd, tmr_upsets));
+    model[12'h20C] = tmr_upsets;
+    check_all_registers("after copy upsets");
+    check_config_outputs("after copy upsets");
+
+    // interrupt: set, mask, RW1C, and a cause meeting its own clear
+    model[12'h01C] = 32'h0;
+    expect_write(12'h01C, 32'hF, 1'b0, "clear IRQ_STATUS");
+    expect_write(12'h020, 32'h4, 1'b0, "IRQ_MASK");
+    check(!irq, "irq with nothing pending");
+    @(negedge clk);
+    cs_load_fail = 1'b1;
+    @(negedge clk);
+    cs_load_fail = 1'b0;
+    @(negedge clk);
+    check(!irq, "masked cause raised irq");
+    model[12'h01C] = 32'h8;
+    expect_read(12'h01C, "IRQ_STATUS load failed");
+    @(negedge clk);
+    cs_load_done = 1'b1;
+    @(negedge clk);
+    cs_load_done = 1'b0;
+    @(negedge clk);
+    check(irq, "irq not raised by an unmasked cause");
+    model[12'h01C] = 32'hC;
+    expect_read(12'h01C, "IRQ_STATUS load done");
+    fork
+      expect_write(12'h01C, 32'h4, 1'b0, "RW1C of load done");
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        cs_load_done = 1'b1;
+        @(negedge clk);
+        cs_load_done = 1'b0;
+      end
+    join
+    model[12'h01C] = 32'hC;
+    expect_read(12'h01C, "cause in the cycle of its clear stays set");
+    expect_write(12'h01C, 32'h4, 1'b0, "RW1C of load done");
+    expect_read(12'h01C, "RW1C clears only the written bit");
+    check(!irq, "irq after clearing");
+  endtask
+
+  // RECORD STREAM
+  task automatic run_record_checks();
+    int timeout;
+    int resume;
+    int received_at_reset;
+    int want_events;
+    int want_overflows;
+    expect_write(12'h01C, 32'hF, 1'b0, "clear IRQ_STATUS");
+    model[12'h01C] = 32'h0;
+    source_on = 1'b1;
+
+    // phase one: every sink pattern, reset in the middle of a record
+    timeout = 0;
+    while (!(received == ResetAtRecord && rec_words.size() == ResetAtWord)) begin
+      @(negedge clk);
+      sink_pattern = (timeout / 500) % 5;
+      timeout++;
+      if (timeout > 200000) begin
+        check(1'b0, "record stream stalled before the reset point");
+        break;
+      end
+    end
+    rst_async_n = 1'b0;
+    source_on   = 1'b0;
+    $fwrite(fd, "RESET %0d %0d\n", handed, next_desc);
+    resume = next_desc;
+    received_at_reset = received;
+    rec_words.delete();
+    @(negedge clk);
+    check(!tvalid && !pready, "outputs not low right after reset assertion");
+    rst_async_n = 1'b1;
+    while (!rst_n) @(negedge clk);
+    model_reset();
+    check_all_registers("reset during records");
+
+    // phase two: the rest of the descriptors after reset
+    source_on = 1'b1;
+    timeout   = 0;
+    while (received - received_at_reset < NumDesc - resume) begin
+      @(negedge clk);
+      sink_pattern = (timeout / 300) % 5;
+      timeout++;
+      if (timeout > 200000) begin
+        check(1'b0, "record stream stalled after reset");
+        break;
+      end
+      if (timeout == 50) begin
+        apb_read(12'h018, rd, err);
+        check(rd[2] == 1'b0, "STATUS.OUTPUT_IDLE high while records are being sent");
+      end
+    end
+    repeat (5) @(negedge clk);
+    want_events = 0;
+    want_overflows = 0;
+    for (int i = resume; i < NumDesc; i++) begin
+      lh_rec_hdr_t hdr;
+      hdr = desc_hdr[i];
+      if (hdr.rtype == RecEvent) want_events++;
+      else want_overflows++;
+    end
+    apb_read(12'h200, rd, err);
+    check(rd == want_events, $sformatf("CNT_EVENTS %0d, expected %0d", rd, want_events));
+    apb_read(12'h204, rd, err);
+    check(rd == want_overflows, $sformatf("CNT_OVERFLOW %0d, expected %0d", rd, want_overflows));
+    apb_read(12'h018, rd, err);
+    check(rd[2] == 1'b1, "STATUS.OUTPUT_IDLE low after the stream drained");
+    apb_read(12'h01C, rd, err);
+    check(rd[1:0] == 2'b11, $sformatf("IRQ_STATUS %0x after records", rd));
+
+    // throughput: an eager source and a ready sink leave no idle cycle between words
+    begin
+      int perf_records;
+      int perf_words;
+      int start_received;
+      perf_records = 40;
+      perf_words   = 0;
+      for (int i = 0; i < perf_records; i++) begin
+        lh_rec_hdr_t hdr;
+        hdr = desc_hdr[i];
+        perf_words += (hdr.rtype == RecEvent) ? RecEventWords : RecOverflowWords;
+      end
+      log_records = 1'b0;
+      sink_pattern = 0;
+      source_eager = 1'b1;
+      source_limit = perf_records;
+      next_desc = 0;
+      start_received = received;
+      words_taken = 0;
+      busy_cycles = 0;
+      timeout = 0;
+      while (received - start_received < perf_records && timeout < 20000) begin
+        @(negedge clk);
+        timeout++;
+      end
+      check(words_taken == perf_words, $sformatf(
+            "%0d words taken, expected %0d", words_taken, perf_words));
+      check(busy_cycles == perf_words - 1, $sformatf(
+            "%0d words took %0d cycles from first to last", perf_words, busy_cycles + 1));
+      $display("throughput: %0d records, %0d words in %0d cycles", perf_records, words_taken,
+               busy_cycles + 1);
+    end
+  endtask
+
+endmodule
