@@ -16,7 +16,7 @@ The unit is built from these modules:
 * ``lh_fft_isplit`` holds the inverse split and the inverse buffer (1,024 x 52), normalized
   and with its parts swapped on read.
 * ``lh_fft_delay`` is a delay line, in flops up to 2,048 bits and in ``lh_ram_2p`` above.
-* ``lh_fft_angle_pkg`` is the quarter-wave twiddle table written by ``rtl/fft/gen_twiddle.py``.
+* The twiddles come from ``lh_cos_pkg``, the quarter-wave table that the filter uses too.
 
 A normalizer holds its sub-block for exactly its length and registers the shift in the cycle
 the first sample leaves. The stage pairs take 1,031, 263, 71, 23 and 8 cycles, so a sample

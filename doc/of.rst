@@ -42,9 +42,9 @@ first beat of each frame and held for the frame.
 
 ``lh_of_refine`` reads bins 1 to 1024 once and keeps three accumulators. The phase of each
 candidate advances by ``n`` per bin, modulo 2,048. ``Tc`` and ``Ts`` come from a quarter-wave
-table in ``lh_of_cos_pkg``, written by ``rtl/of/gen_of_cos.py``, which also checks the folded
-table against all 2,048 points of both functions. It is split into banks of 128 entries to
-keep synthesis from inferring a memory over the flow's 4,096-bit limit.
+table in ``lh_cos_pkg``, shared with the transform and written by ``rtl/pkg/gen_cos.py``, which
+also checks the folded table against all 2,048 points of both functions. It is split into banks
+of 128 entries to keep synthesis from inferring a memory over the flow's 4,096-bit limit.
 
 ``lh_of_result`` picks ``n*``, shifts ``S(n*)`` with rounding and saturation, and forms
 ``AMP^2 * NORM_M`` with a shift-and-add multiplier. ``R`` is then subtracted in 32-bit chunks

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/lh_pkg.sv
+rtl/pkg/lh_cos_pkg.sv
 rtl/prim/lh_rst_sync.sv
 rtl/prim/lh_tmr_copy.sv
 rtl/prim/lh_tmr_reg.sv

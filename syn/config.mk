@@ -5,6 +5,7 @@ export PLATFORM = ihp-sg13g2
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES = $(shell sed -n 's@^\(rtl/.*\.sv\)$$@$(LH_ROOT)/\1@p' $(LH_ROOT)/rtl/$(DESIGN_NAME).f)
+export VERILOG_FILES += $(LH_ROOT)/rtl/prim/lh_sram_1p_tiles.sv $(LH_ROOT)/rtl/prim/lh_sram_2p_tiles.sv
 export VERILOG_INCLUDE_DIRS = $(LH_ROOT)/rtl/include
 export VERILOG_DEFINES = -D LH_SRAM_MACROS
 export SDC_FILE = $(LH_ROOT)/syn/constraint.sdc

@@ -4,7 +4,7 @@
 module lh_fft_split
   import lh_pkg::*;
   import lh_fft_arith_pkg::*;
-  import lh_fft_angle_pkg::*;
+  import lh_cos_pkg::*;
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,

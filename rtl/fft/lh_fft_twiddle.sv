@@ -4,7 +4,7 @@
 module lh_fft_twiddle
   import lh_pkg::*;
   import lh_fft_arith_pkg::*;
-  import lh_fft_angle_pkg::*;
+  import lh_cos_pkg::*;
 #(
     parameter  int unsigned Span = 1024,    // sub-block length L entering the stage pair
     parameter  int unsigned InW  = 20,

@@ -4,7 +4,7 @@
 module lh_of_refine
   import lh_pkg::*;
   import lh_of_pkg::*;
-  import lh_of_cos_pkg::*;
+  import lh_cos_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -29,7 +29,6 @@ module lh_of_refine
   localparam int unsigned PhaseW = $clog2(CosPoints);
   localparam int unsigned ProdW = YcW + CosValW;
   localparam int unsigned TermDiffW = ProdW + 1;
-  localparam int unsigned BankIdxW = $clog2(CosBankSize);
 
   typedef logic signed [CosValW-1:0] trig_t;
 
@@ -52,16 +51,8 @@ module lh_of_refine
   endfunction
 
   function automatic trig_t table_at(input fold_t fold);
-    logic [BankIdxW-1:0] entry;
     trig_t value;
-    entry = fold.index[BankIdxW-1:0];
-    unique case (fold.index[PhaseW-2:BankIdxW])
-      3'd0: value = trig_t'(CosBank0[entry*CosW+:CosW]);
-      3'd1: value = trig_t'(CosBank1[entry*CosW+:CosW]);
-      3'd2: value = trig_t'(CosBank2[entry*CosW+:CosW]);
-      3'd3: value = trig_t'(CosBank3[entry*CosW+:CosW]);
-      default: value = '0;  // index 512, a quarter turn
-    endcase
+    value = trig_t'(cos_quarter(fold.index));
     return fold.negate ? -value : value;
   endfunction
 

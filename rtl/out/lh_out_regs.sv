@@ -46,7 +46,6 @@ module lh_out_regs
     input  logic                         overflow_sent_i
 );
 
-  localparam logic [ApbAddrW-1:0] RegEventCycles = 12'h028;
   localparam int unsigned IrqW = 4;
   localparam int unsigned CntW = 32;
   localparam int unsigned TapIdxW = $clog2(FirTaps);
