@@ -34,7 +34,7 @@ elab:
 test: test-units test-model test-top
 
 test-units:
-	@BUILD=$(BUILD) dv/tests/run_units.sh $(UNITS)
+	@BUILD=$(BUILD) dv/tests/run_units.sh $(UNITS) bch
 
 test-model:
 	$(PYTHON) dv/model/test_model.py

@@ -256,7 +256,9 @@ Pile-up
 An event is flagged pile-up if any pulse mark, or the ``T`` of any other event, has a sample
 index ``P`` with ``T - 512 <= P <= T + 1535``. A mark or trigger arriving after the event is
 compared with every queued event. One arriving before is caught by a register holding the
-latest ``P`` seen, compared when the event arrives. An event's own firings are not marks. The ``T`` of a refused trigger counts like any other.
+largest ``P`` seen, compared when the event arrives. A mark reaches the scheduler up to
+``8 * 15 + 16`` periods after its firing, so an event record is not handed to the formatter
+before period ``T + 1672``. An event's own firings are not marks. The ``T`` of a refused trigger counts like any other.
 
 Passes
 ------
@@ -525,8 +527,8 @@ Unused bits are zero. ``CH_FLAGS`` bits:
      - disabled
      - the channel was not enabled when the event arrived
 
-A channel with flag 0, 4 or 7 has AMP, CHI2 and DELAY zero. BASELINE is zero unless the
-baseline was read, and the saturated flag is only set by a pass. CLASS is always 15 in -R, and
+A channel with flag 0, 4 or 7 has AMP, CHI2, DELAY and BASELINE zero, and the saturated flag
+is only set by a pass. CLASS is always 15 in -R, and
 in -C until the classifier is built.
 
 Overflow record

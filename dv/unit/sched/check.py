@@ -1,0 +1,651 @@
+#!/usr/bin/env python3
+import bisect
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+MASK32 = (1 << 32) - 1
+NUM_CH = 12
+QUEUE_DEPTH = 16
+SLOTS = 2
+START_LAG = 1537
+DEADLINE_LAG = 3584
+WIN_PRE = 512
+WIN_LEN = 2048
+FIRST_PASS = 60
+PASS = 20
+CLASS_INVALID = 15
+REC_EVENT = 1
+REC_OVERFLOW = 2
+REASON_REFUSED = 1
+REASON_LATE = 2
+FLAG_NO_COEF = 1 << 0
+FLAG_DEGRADED = 1 << 1
+FLAG_UNCORR = 1 << 2
+FLAG_CHECK_FAIL = 1 << 3
+FLAG_OVERRUN = 1 << 4
+FLAG_SAT = 1 << 5
+FLAG_DISABLED = 1 << 7
+LOCK_LAG = 3  # cycles from a change of the oldest unfinished event to the lock outputs
+SETTLE_LAG = 1536 + 8 * 15 + 16  # every mark of a window has arrived by period T + 1672
+NEVER = 1 << 62
+
+
+def sdiff(a, b):
+    """a - b as a signed 32-bit difference."""
+    d = (a - b) & MASK32
+    return d - (1 << 32) if d >> 31 else d
+
+
+def charge(ch_en):
+    k = bin(ch_en).count("1")
+    return 0 if k == 0 else FIRST_PASS + (k - 1) * PASS
+
+
+def in_window(p, t):
+    return ((p - (t - WIN_PRE)) & MASK32) < WIN_LEN
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Channel:
+    def __init__(self):
+        self.final = False
+        self.flags = 0
+        self.amp = 0
+        self.chi2 = 0
+        self.delay = 0
+        self.baseline = 0
+
+    def record(self):
+        return (self.flags, self.amp, self.chi2, self.delay, self.baseline)
+
+
+class Event:
+    def __init__(self, seq, t, ts, fired, ch_en):
+        self.seq = seq
+        self.t = t
+        self.ts = ts
+        self.fired = fired
+        self.ch_en = ch_en
+        self.charge = charge(ch_en)
+        self.pileup = False
+        self.started = False
+        self.late = False
+        self.overrun_all = False
+        self.overrun_at = NEVER
+        self.channels = [Channel() for _ in range(NUM_CH)]
+        self.first_accept = None
+        self.done_cycle = None
+
+    def finished(self):
+        if self.late or self.overrun_all:
+            return True
+        if not self.started:
+            return False
+        return all(self.channels[c].final for c in range(NUM_CH) if self.ch_en >> c & 1)
+
+
+class Entry:
+    def __init__(self, event, alloc):
+        self.event = event
+        self.alloc = alloc  # first cycle the entry is seen by the start pointer
+        self.run = []  # (seq, t, ts) of refused triggers
+        self.taken = 0
+
+
+class Checker:
+    def __init__(self, present_at):
+        self.present_at = present_at  # (reset epoch, seq) -> first cycle presented
+        self.errors = []
+        self.counts = defaultdict(int)
+        self.epoch = 0
+        self.in_reset = True
+        self.reset_state()
+
+    def error(self, cycle, text):
+        if len(self.errors) < 40:
+            print(f"MISMATCH cycle {cycle}: {text}")
+        self.errors.append(text)
+
+    def reset_state(self):
+        self.now = 0
+        self.busy = 0
+        self.pending = 0
+        self.seq = 0
+        self.out_seq = 0
+        self.latest = None
+        self.entries = []
+        self.open_index = 0
+        self.slot_free_from = [0] * SLOTS
+        self.slot_event = [None] * SLOTS
+        self.active = None
+        self.remaining = []
+        self.active_charge = 0
+        self.first_resolution = True
+        self.stopped = False
+        self.idle_from = 0
+        self.hold_out = None  # (channel, request cycle)
+        self.pass_ready = None  # (channel, hold cycle)
+        self.ids = {}
+        self.held = []
+        self.release_due = []
+        self.degraded = 0
+        self.lock_history = []
+        self.dut_lock = (0, 0)
+        self.lock_before = (0, 0)
+        self.period_starts = []
+        self.dut_cycles = 0
+        self.cycles_due = []
+
+    # LOOKUPS
+    def queued_events(self):
+        return [e.event for e in self.entries if e.event is not None]
+
+    def oldest_unfinished(self):
+        for event in self.queued_events():
+            if not event.finished():
+                return (event.t - WIN_PRE) & MASK32
+        return None
+
+    def work(self):
+        return self.pending + self.active_charge
+
+    # RECORDS
+    def expected_records(self, entry):
+        records = []
+        event = entry.event
+        if event is not None:
+            if event.late:
+                records.append(((REC_OVERFLOW, 0, REASON_LATE, event.seq, event.ts, event.t, 0, 0),
+                                [(0, 0, 0, 0, 0)] * NUM_CH, event))
+            else:
+                chans = []
+                for c in range(NUM_CH):
+                    if not event.ch_en >> c & 1:
+                        chans.append((FLAG_DISABLED, 0, 0, 0, 0))
+                    elif event.overrun_all:
+                        chans.append((FLAG_OVERRUN, 0, 0, 0, 0))
+                    else:
+                        chans.append(event.channels[c].record())
+                records.append(((REC_EVENT, CLASS_INVALID, int(event.pileup), event.seq, event.ts,
+                                 event.t, event.fired, 0), chans, event))
+        for index, (seq, _, _) in enumerate(entry.run):
+            _, t, ts = entry.run[0]
+            records.append(((REC_OVERFLOW, 0, REASON_REFUSED, seq, ts, t, 0, index),
+                            [(0, 0, 0, 0, 0)] * NUM_CH, None))
+        return records
+
+    def on_record(self, cycle, fields):
+        hdr = tuple(fields[:8])
+        chans = []
+        for c in range(NUM_CH):
+            flags, amp, chi2, delay, baseline = fields[8 + 5 * c:13 + 5 * c]
+            chans.append((flags, signed(amp, 32), chi2, signed(delay, 16), signed(baseline, 14)))
+        self.counts["records"] += 1
+        if not self.entries:
+            self.error(cycle, f"record seq {hdr[3]} with an empty queue")
+            return
+        entry = self.entries[0]
+        records = self.expected_records(entry)
+        taken = entry.taken
+        if taken >= len(records):
+            self.error(cycle, "record beyond the entry")
+            return
+        exp_hdr, exp_chans, event = records[taken]
+        if hdr[3] != self.out_seq:
+            self.error(cycle, f"sequence {hdr[3]} where {self.out_seq} was due")
+        if event is not None and not event.late and not event.finished():
+            self.error(cycle, f"event {event.seq} sent before all channels were final")
+        if event is not None and not event.late:
+            shown = self.present_at.get((self.epoch, event.seq), cycle)
+            if sdiff(self.now_at(shown - 1), event.t + SETTLE_LAG) < 0:
+                self.error(cycle, f"event {event.seq} offered before period T + {SETTLE_LAG}")
+        if hdr != exp_hdr:
+            self.error(cycle, f"header {hdr} expected {exp_hdr}")
+        for c in range(NUM_CH):
+            if chans[c] != exp_chans[c]:
+                self.error(cycle, f"seq {hdr[3]} channel {c} {chans[c]} expected {exp_chans[c]}")
+        kind = "late" if hdr[2] == REASON_LATE and hdr[0] == REC_OVERFLOW else (
+            "refused" if hdr[0] == REC_OVERFLOW else "event")
+        self.counts[kind] += 1
+        if hdr[0] == REC_EVENT and hdr[2] & 1:
+            self.counts["pileup"] += 1
+        if hdr[0] == REC_OVERFLOW and hdr[7] > 0:
+            self.counts["run_index>0"] += 1
+        self.out_seq = (self.out_seq + 1) & MASK32
+        entry.taken = taken + 1
+        if event is not None and event.started:
+            for s in range(SLOTS):
+                if self.slot_event[s] is event:
+                    self.slot_event[s] = None
+                    self.slot_free_from[s] = cycle + 1
+        if entry.taken == len(records):
+            self.entries.pop(0)
+            self.open_index = max(0, self.open_index - 1)
+
+    def now_at(self, cycle):
+        index = bisect.bisect_right(self.period_starts, (cycle, MASK32 + 1))
+        return self.period_starts[index - 1][1] if index else 0
+
+    # ADMISSION
+    def raise_busy(self):
+        target = (self.now + self.work()) & MASK32
+        if sdiff(self.busy, target) < 0:
+            if self.work():
+                self.counts["raised_by_work"] += 1
+            self.busy = target
+
+    def probe(self, cycle, p):
+        for event in self.queued_events():
+            if in_window(p, event.t):
+                shown = self.present_at.get((self.epoch, event.seq), NEVER)
+                if shown > cycle + 1:
+                    event.pileup = True
+        if self.latest is None or sdiff(p, self.latest) >= 0:
+            self.latest = p
+
+    def on_event(self, cycle, t, ts, fired, ch_en):
+        seq = self.seq
+        self.seq = (self.seq + 1) & MASK32
+        event = Event(seq, t, ts, fired, ch_en)
+        start_min = (t + START_LAG) & MASK32
+        start = self.busy if sdiff(self.busy, start_min) >= 0 else start_min
+        finish = (start + event.charge) & MASK32
+        deadline_ok = sdiff(finish + PASS, t + DEADLINE_LAG) < 0
+        admit = deadline_ok and len(self.entries) < QUEUE_DEPTH
+        if not deadline_ok:
+            self.counts["refused_deadline"] += 1
+        elif not admit:
+            self.counts["refused_full"] += 1
+        own_pileup = self.latest is not None and in_window(self.latest, t)
+        self.probe(cycle, t)
+        if admit:
+            self.busy = finish
+            self.pending += event.charge
+            event.pileup = own_pileup
+            self.entries.append(Entry(event, cycle + 2))
+        elif self.entries:
+            self.entries[-1].run.append((seq, t, ts))
+        else:
+            entry = Entry(None, cycle + 2)
+            entry.run.append((seq, t, ts))
+            self.entries.append(entry)
+
+    # START
+    def open_entry(self, cycle):
+        if self.open_index < len(self.entries):
+            entry = self.entries[self.open_index]
+            if entry.alloc <= cycle:
+                return entry
+        return None
+
+    def skip_step(self, cycle):
+        entry = self.open_entry(cycle)
+        if entry is not None and (entry.event is None or entry.event.overrun_at < cycle):
+            self.open_index += 1
+
+    def evaluate(self, cycle):
+        entry = self.open_entry(cycle)
+        if entry is None or entry.event is None or entry.event.overrun_at < cycle:
+            return None
+        event = entry.event
+        opened = sdiff(self.now, event.t + START_LAG) >= 0
+        late = sdiff(self.now + event.charge, event.t + DEADLINE_LAG) >= 0
+        return (entry, opened, late)
+
+    def try_start(self, cycle, evaluation):
+        entry, opened, late = evaluation
+        event = entry.event
+        if self.open_entry(cycle) is not entry or event.overrun_all or not opened:
+            return
+        if self.idle_from > cycle:
+            return
+        free = [s for s in range(SLOTS) if self.slot_event[s] is None and
+                self.slot_free_from[s] <= cycle]
+        if not late and not free:
+            return
+        self.pending -= event.charge
+        self.open_index += 1
+        if late:
+            event.late = True
+            return
+        event.started = True
+        self.slot_event[free[0]] = event
+        if event.ch_en:
+            self.active = event
+            self.remaining = [c for c in range(NUM_CH) if event.ch_en >> c & 1]
+            self.active_charge = event.charge
+            self.first_resolution = True
+            self.stopped = False
+            self.idle_from = NEVER
+        else:
+            event.done_cycle = cycle
+
+    # DISPATCH
+    def resolve(self, cycle, channel):
+        if channel in self.remaining:
+            self.remaining.remove(channel)
+        if not self.stopped:
+            self.active_charge -= FIRST_PASS if self.first_resolution else PASS
+            self.first_resolution = False
+        if not self.remaining:
+            self.idle_from = cycle + 1
+            self.active = None
+
+    def mark_final(self, event, channel, cycle):
+        event.channels[channel].final = True
+        if event.finished() and event.done_cycle is None:
+            event.done_cycle = cycle
+            if event.first_accept is not None:
+                self.cycles_due.append((cycle + 2, cycle - event.first_accept))
+
+    def on_hold_request(self, cycle, channel):
+        if self.active is None or self.stopped:
+            self.error(cycle, f"hold of set {channel} with no event dispatching")
+            return
+        if self.hold_out is not None or self.pass_ready is not None:
+            self.error(cycle, f"hold of set {channel} while another is outstanding")
+        if not self.remaining or channel != self.remaining[0]:
+            self.error(cycle, f"hold of set {channel}, expected {self.remaining[:1]}")
+        self.hold_out = (channel, cycle)
+        self.hold_event = self.active
+
+    def on_hold_done(self, cycle, channel, ok):
+        if self.hold_out is None or self.hold_out[1] != cycle - 1 or self.hold_out[0] != channel:
+            self.error(cycle, f"hold done for set {channel} without a request")
+            return
+        self.hold_out = None
+        event = self.hold_event
+        if self.stopped:
+            if ok:
+                self.release_due.append((channel, cycle + 1, cycle + 3))
+            self.idle_from = cycle + 1
+            return
+        if ok:
+            self.held.append(channel)
+            self.pass_ready = (channel, cycle)
+            self.counts["holds"] += 1
+        else:
+            self.counts["no_coef"] += 1
+            ch = event.channels[channel]
+            ch.flags = FLAG_NO_COEF
+            self.mark_final(event, channel, cycle)
+            self.resolve(cycle, channel)
+
+    def on_pass(self, cycle, pid, channel, t):
+        if self.pass_ready is None or self.pass_ready[0] != channel:
+            self.error(cycle, f"pass of channel {channel} not held")
+            return
+        event = self.hold_event
+        if t != event.t:
+            self.error(cycle, f"pass T {t} expected {event.t}")
+        if pid in self.ids:
+            self.error(cycle, f"pass id {pid} in use")
+        self.ids[pid] = (event, channel, self.pass_ready[1])
+        self.pass_ready = None
+        if event.first_accept is None:
+            event.first_accept = cycle
+        self.counts["passes"] += 1
+        was_stopped = self.stopped
+        self.resolve(cycle, channel)
+        if was_stopped:
+            self.idle_from = cycle + 1
+            self.active = None
+
+    def on_stat(self, cycle, pid, baseline, sat, uncorr):
+        if pid not in self.ids:
+            self.error(cycle, f"stat for unknown id {pid}")
+            return
+        event, channel, _ = self.ids[pid]
+        ch = event.channels[channel]
+        if ch.final:
+            return
+        ch.baseline = baseline
+        ch.flags |= (FLAG_SAT if sat else 0) | (FLAG_UNCORR if uncorr else 0)
+
+    def on_result(self, cycle, pid, amp, chi2, peak, no_coef, check_fail):
+        if pid not in self.ids:
+            self.error(cycle, f"result for unknown id {pid}")
+            return
+        event, channel, held_from = self.ids.pop(pid)
+        self.release_due.append((channel, cycle + 1, cycle + 1))
+        if channel in self.held:
+            self.held.remove(channel)
+        ch = event.channels[channel]
+        if ch.final:
+            self.counts["discarded"] += 1
+            return
+        degraded = any(self.degraded_at(c) >> channel & 1 for c in range(held_from, cycle + 1))
+        ch.flags |= (FLAG_NO_COEF if no_coef else 0) | (FLAG_CHECK_FAIL if check_fail else 0)
+        ch.flags |= FLAG_DEGRADED if degraded else 0
+        if degraded:
+            self.counts["degraded"] += 1
+        if not no_coef:
+            ch.amp = signed(amp, 32)
+            ch.chi2 = chi2
+            ch.delay = signed(peak - WIN_PRE, 16)
+        self.mark_final(event, channel, cycle)
+
+    def on_overrun(self, cycle):
+        valid, sidx = self.lock_before
+        if not valid:
+            return
+        target = None
+        for event in self.queued_events():
+            if (event.t - WIN_PRE) & MASK32 == sidx and not event.finished():
+                target = event
+                break
+        if target is None:
+            return
+        self.counts["overrun"] += 1
+        if not target.started:
+            target.overrun_all = True
+            target.overrun_at = cycle
+            target.done_cycle = cycle
+            self.pending -= target.charge
+            return
+        for c in range(NUM_CH):
+            ch = target.channels[c]
+            if target.ch_en >> c & 1 and not ch.final:
+                ch.flags = FLAG_OVERRUN
+                ch.amp = ch.chi2 = ch.delay = ch.baseline = 0
+                self.mark_final(target, c, cycle)
+        if target is self.active:
+            self.stopped = True
+            self.remaining = []
+            self.active_charge = 0
+            if self.pass_ready is not None and self.pass_ready[1] == cycle:
+                channel = self.pass_ready[0]
+                self.pass_ready = None
+                self.held.remove(channel)
+                self.release_due.append((channel, cycle + 1, cycle + 3))
+            if self.hold_out is None and self.pass_ready is None:
+                self.idle_from = cycle + 1
+                self.active = None
+
+    def degraded_at(self, cycle):
+        mask = 0
+        for at, value in self.degraded_changes:
+            if at <= cycle:
+                mask = value
+            else:
+                break
+        return mask
+
+    # CYCLE LOOP
+    def run(self, lines):
+        by_cycle = defaultdict(list)
+        for cycle, kind, fields in lines:
+            by_cycle[cycle].append((kind, fields))
+        self.degraded_changes = [(c, f[0]) for c, k, f in lines if k == "DG"]
+        evaluation = None
+        end_seen = False
+        previous = None
+        for cycle in sorted(by_cycle):
+            if previous is not None and not self.in_reset:
+                evaluation = self.quiet_cycles(previous + 1, cycle, evaluation)
+            previous = cycle
+            items = by_cycle[cycle]
+            kinds = defaultdict(list)
+            for kind, fields in items:
+                kinds[kind].append(fields)
+            for fields in kinds["RST"]:
+                if fields[0] == 0:
+                    self.counts["resets"] += 1
+                    self.in_reset = True
+                    self.epoch += 1
+                    self.reset_state()
+                else:
+                    self.in_reset = False
+            if self.in_reset:
+                continue
+            self.lock_before = self.dut_lock
+            for fields in kinds["LK"]:
+                self.dut_lock = (fields[0], fields[1])
+            # period start and raise
+            for fields in kinds["PS"]:
+                self.now = fields[0]
+                self.period_starts.append((cycle, self.now))
+                self.raise_busy()
+            # records and results
+            for fields in kinds["RH"]:
+                self.on_record(cycle, fields)
+            for fields in kinds["ST"]:
+                self.on_stat(cycle, fields[0], signed(fields[1], 14), fields[2], fields[3])
+            for fields in kinds["RS"]:
+                self.on_result(cycle, *fields[:6])
+            for fields in kinds["HD"]:
+                self.on_hold_done(cycle, fields[0], fields[1])
+            for fields in kinds["PA"]:
+                self.on_pass(cycle, fields[0], fields[1], fields[2])
+            for fields in kinds["HQ"]:
+                self.on_hold_request(cycle, fields[0])
+            for fields in kinds["RL"]:
+                self.on_release(cycle, fields[0])
+            if kinds["OV"]:
+                self.on_overrun(cycle)
+            if evaluation is not None and evaluation[0] == cycle - 1:
+                self.try_start(cycle, evaluation[1])
+            evaluation = None
+            if kinds["PS"]:
+                result = self.evaluate(cycle)
+                if result is not None:
+                    evaluation = (cycle, result)
+            for fields in kinds["EV"]:
+                self.on_event(cycle, *fields[:4])
+            for fields in kinds["MK"]:
+                self.probe(cycle, fields[0])
+            self.skip_step(cycle)
+            self.check_status(cycle, kinds)
+            if kinds["END"]:
+                end_seen = True
+                self.check_drained(cycle)
+        if not end_seen:
+            self.error(0, "log has no END line")
+
+    def quiet_cycles(self, first, stop, evaluation):
+        """Cycles without log lines still start events and move the start pointer."""
+        for cycle in range(first, stop):
+            if evaluation is not None and evaluation[0] == cycle - 1:
+                self.try_start(cycle, evaluation[1])
+                evaluation = None
+            before = self.open_index
+            self.skip_step(cycle)
+            self.lock_history.append(self.oldest_unfinished())
+            self.lock_history = self.lock_history[-(LOCK_LAG + 1):]
+            if evaluation is None and before == self.open_index and cycle - first > LOCK_LAG:
+                break
+        return evaluation
+
+    def on_release(self, cycle, channel):
+        for index, (ch, lo, hi) in enumerate(self.release_due):
+            if ch == channel and lo <= cycle <= hi:
+                self.release_due.pop(index)
+                self.counts["releases"] += 1
+                return
+        self.error(cycle, f"unexpected release of set {channel}")
+
+    def check_status(self, cycle, kinds):
+        for ch, lo, hi in self.release_due:
+            if hi < cycle:
+                self.error(cycle, f"release of set {ch} missing")
+                self.release_due = [r for r in self.release_due if r[2] >= cycle]
+                break
+        for fields in kinds["SN"]:
+            expected = self.seq if not kinds["EV"] else (self.seq - 1) & MASK32
+            if fields[0] != expected:
+                self.error(cycle, f"seq_next {fields[0]} expected {expected}")
+        for due in [d for d in self.cycles_due if d[0] < cycle]:
+            if due[1] != self.dut_cycles:
+                self.error(cycle, f"event_cycles {self.dut_cycles} expected {due[1]}")
+        self.cycles_due = [d for d in self.cycles_due if d[0] >= cycle]
+        for fields in kinds["EC"]:
+            matches = [d for d in self.cycles_due if d[0] == cycle and d[1] == fields[0]]
+            if not matches and fields[0] != 0:
+                self.error(cycle, f"event_cycles {fields[0]} not expected")
+            self.dut_cycles = fields[0]
+            self.counts["event_cycles"] += 1
+        for due in [d for d in self.cycles_due if d[0] == cycle]:
+            if due[1] != self.dut_cycles:
+                self.error(cycle, f"event_cycles {self.dut_cycles} expected {due[1]}")
+        self.cycles_due = [d for d in self.cycles_due if d[0] > cycle]
+        expected = self.oldest_unfinished()
+        self.lock_history.append(expected)
+        self.lock_history = self.lock_history[-(LOCK_LAG + 1):]
+        valid, sidx = self.dut_lock
+        seen = sidx if valid else None
+        if seen not in self.lock_history and len(self.lock_history) > LOCK_LAG:
+            self.error(cycle, f"lock {seen} expected one of {self.lock_history}")
+
+    def check_drained(self, cycle):
+        if self.entries:
+            self.error(cycle, f"{len(self.entries)} queue entries left at the end")
+        if self.release_due:
+            self.error(cycle, "releases still due at the end")
+
+
+def parse(path):
+    lines = []
+    present_at = {}
+    epoch = 0
+    with open(path) as log:
+        for raw in log:
+            parts = raw.split()
+            cycle = int(parts[0])
+            kind = parts[1]
+            fields = [int(x) for x in parts[2:]]
+            if kind == "RST" and fields[0] == 0:
+                epoch += 1
+            if kind == "RP":
+                present_at.setdefault((epoch, fields[0]), cycle)
+                continue
+            lines.append((cycle, kind, fields))
+    return lines, present_at
+
+
+def main():
+    build = Path(sys.argv[1])
+    log = build / "sim_log.txt"
+    if not log.exists():
+        print("FAIL: no simulation log")
+        sys.exit(1)
+    lines, present_at = parse(log)
+    checker = Checker(present_at)
+    checker.run(lines)
+    summary = ", ".join(f"{k} {v}" for k, v in sorted(checker.counts.items()))
+    print(f"sched reference: {summary}")
+    if checker.errors:
+        print(f"FAIL: {len(checker.errors)} mismatches")
+        sys.exit(1)
+    if checker.counts["records"] == 0:
+        print("FAIL: no records checked")
+        sys.exit(1)
+    print("PASS")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+import random
+import sys
+from pathlib import Path
+
+PERIOD = 64  # cycles per sample period, faster than the chip's 128
+FIRST_PERIOD_OFFSET = 2
+ALL = 0xFFF
+
+
+class Stimulus:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.lines = []
+        self.reset_end = 10
+        self.last_event_period = 0
+
+    def cycle(self, period, offset=0):
+        return self.reset_end + FIRST_PERIOD_OFFSET + period * PERIOD + offset
+
+    def add(self, cycle, cmd, *args):
+        args = list(args) + [0] * (5 - len(args))
+        self.lines.append((cycle, len(self.lines), cmd, args))
+
+    def event(self, period, t, ch_en=ALL, fired=None, offset=None):
+        if offset is None:
+            offset = self.rng.randrange(4, PERIOD - 4)
+        if fired is None:
+            fired = self.rng.randrange(1, 1 << 12)
+        ts = t * PERIOD + self.rng.randrange(1 << 20) + (self.rng.randrange(1 << 15) << 32)
+        self.add(self.cycle(period, offset), "evt", t, ts, fired, ch_en)
+
+    def trigger(self, period, lag=None, ch_en=ALL, offset=None):
+        if lag is None:
+            lag = self.rng.randrange(16, 137)
+        t = (period - lag) // 8 * 8
+        self.event(period, t, ch_en, offset=offset)
+        return t
+
+    def mark(self, period, sidx, offset=None):
+        if offset is None:
+            offset = self.rng.randrange(4, PERIOD - 4)
+        self.add(self.cycle(period, offset), "mark", sidx, self.rng.randrange(12))
+
+    def reset(self, period, offset, length):
+        at = self.cycle(period, offset)
+        self.add(at, "rst", length)
+        self.reset_end = at + length
+
+    def write(self, path):
+        with open(path, "w") as out:
+            for cycle, _, cmd, args in sorted(self.lines):
+                out.write(f"{cycle} {cmd} " + " ".join(str(a) for a in args) + "\n")
+
+
+def basic(s, base):
+    """Mixed enables and neighbouring triggers under random backpressure."""
+    s.add(s.cycle(base), "ready", 70)
+    s.add(s.cycle(base), "autoovr", 1)
+    period = base + 200
+    for en in (ALL, 0x0F3, 0x001, 0x000, 0x800, 0x555):
+        s.trigger(period, ch_en=en)
+        period += 420
+    return period + 4000
+
+
+def pileup(s, base):
+    """Marks on both edges of the window, before and after the trigger, and out of order."""
+    s.add(s.cycle(base), "ready", 100)
+    period = base + 2200
+    cases = [
+        ("before", -512), ("before", -513), ("after", 1535), ("after", 1536),
+        ("before", -100), ("before", 1535), ("before", 1536), ("after", 800), ("none", 0),
+    ]
+    for when, offset in cases:
+        t = s.trigger(period, lag=40)
+        if when == "before":
+            s.mark(period - 30, t + offset)
+        elif when == "after":
+            s.mark(period + 1300, t + offset)
+        period += 2100
+    # the latest pulse is kept, not the last one received
+    t = s.trigger(period, lag=40)
+    s.mark(period - 30, t - 100)
+    s.mark(period - 20, t - 2000)
+    period += 2100
+    # two triggers 300 samples apart mark each other
+    t = s.trigger(period, lag=40)
+    s.trigger(period + 300, lag=40)
+    return period + 300 + 4000
+
+
+def join_race(s, base):
+    """A refused trigger meets the last record of the only queued entry."""
+    period = base + 100
+    for taken_first in (False, True):
+        s.add(s.cycle(period), "ready", 100)
+        t = s.trigger(period, lag=16, offset=10)
+        s.add(s.cycle(t + 1000), "ready", 0)
+        s.mark(t + 1690, t + 800)            # too late, the record is already offered
+        arrival = s.cycle(t + 1700, 50)
+        s.event(t + 1700, t - 2000, offset=50)
+        grant = arrival if taken_first else arrival + 1
+        s.add(grant, "ready", 100)
+        s.add(grant + 1, "ready", 0)
+        s.add(s.cycle(t + 1800), "ready", 100)
+        period = t + 2000
+    return period + 400
+
+
+def store(s, base):
+    """Sets not valid, a begin racing a hold, a set degraded during a pass."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "setvalid", 0x1FFF & ~((1 << 2) | (1 << 9)))
+    t = s.trigger(base + 100)
+    s.add(s.cycle(base + 150), "race", 4)
+    s.add(s.cycle(base + 150), "degpulse", 8, 30, 10)
+    s.add(s.cycle(t + 1530), "degraded", 1 << 6)
+    s.add(s.cycle(t + 1700), "degraded", 0)
+    s.add(s.cycle(base + 2000), "setvalid", 0x1FFF)
+    s.trigger(base + 2100, ch_en=0x0FF)
+    s.add(s.cycle(base + 3500), "degraded", 1 << 1)
+    s.add(s.cycle(base + 3700), "degraded", 0)
+    return base + 2100 + 4000
+
+
+def refusals(s, base):
+    """Twelve-channel triggers every 40 periods exceed the prediction and form refusal runs."""
+    s.add(s.cycle(base), "ready", 90)
+    period = base + 100
+    for _ in range(28):
+        s.trigger(period, lag=s.rng.randrange(16, 40))
+        period += 40
+    # back-to-back arrivals, judged in consecutive cycles
+    period += 3000
+    t = (period - 20) // 8 * 8
+    for index in range(6):
+        s.event(period, t + 8 * index, offset=20 + index)
+    for index in range(4):
+        s.mark(period, t + 100 * index, offset=26 + index)
+    s.event(period, t + 64, offset=30)
+    s.mark(period, t - 300, offset=31)
+    s.event(period, t + 72, offset=32)
+    return period + 4000
+
+
+def queue_full(s, base):
+    """One channel enabled and a trigger every 90 periods keeps the queue full."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "filter", 2000, 3000)
+    period = base + 100
+    for _ in range(40):
+        s.trigger(period, lag=16, ch_en=0x001, offset=10)
+        period += 90
+    s.add(s.cycle(period + 3000), "filter", 20, 400)
+    return period + 4000
+
+
+def stalled_output(s, base):
+    """A stalled record output fills the result slots, so later events start late."""
+    s.add(s.cycle(base), "ready", 100)
+    period = base + 100
+    s.add(s.cycle(period + 1700), "ready", 0)
+    for _ in range(18):
+        s.trigger(period)
+        period += 200
+    s.add(s.cycle(period + 2000), "ready", 60)
+    return period + 6000
+
+
+def overrun(s, base):
+    """Overruns during passes and before a start, with a stale result after slot reuse."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "ring", 2000, 2000, 20, 20)
+    s.add(s.cycle(base), "filter", 8000, 8000)
+    s.add(s.cycle(base), "setvalid", 0x1FFF & ~(1 << 11))
+    t = s.trigger(base + 100, lag=16)
+    s.trigger(base + 110, lag=16, ch_en=0x800)  # ends without a pass
+    s.trigger(base + 120, lag=16, ch_en=0x001)
+    # The third event reuses the slot of the stopped one before the results of its passes in
+    # flight come back, which must then be dropped.
+    hit = s.cycle(t + 1537 + 45, 50)
+    s.add(hit, "ovr")
+    s.add(hit, "ring", 4, 40, 20, 200)
+    s.add(s.cycle(t + 1600), "filter", 20, 400)
+    s.add(s.cycle(t + 1800), "setvalid", 0x1FFF)
+    after = base + 100 + 2000
+    s.add(s.cycle(after + 1000), "filter", 20, 400)
+    # two short events finish and wait, the third waits for a slot
+    s.add(s.cycle(after + 1100), "ready", 0)
+    s.trigger(after + 1200, ch_en=0x001)
+    s.trigger(after + 1300, ch_en=0x002)
+    t = s.trigger(after + 1400)
+    s.add(s.cycle(t + 1537 + 300, 60), "ovr")
+    s.add(s.cycle(t + 1537 + 400), "ready", 100)
+    # an overrun in the cycle a hold is answered, then one in the cycle the lock moves on
+    period = after + 1400 + 2500
+    t = s.trigger(period, lag=16)
+    s.add(s.cycle(t + 1000), "ovrhold", 5)
+    first = s.trigger(period + 2200, lag=16, ch_en=0x001)
+    s.trigger(period + 2300, lag=16)
+    s.add(s.cycle(first + 1000), "ovrmove")
+    return period + 2300 + 4000
+
+
+def random_mix(s, base):
+    """Random arrivals, marks, enables, set validity, backpressure and overruns."""
+    rng = s.rng
+    period = base + 100
+    for _ in range(60):
+        en = rng.choice([ALL, ALL, 0x001, 0x0F0, 0x000, rng.randrange(1 << 12)])
+        t = s.trigger(period, ch_en=en, offset=rng.choice([0, PERIOD - 1, None, None]))
+        for _ in range(rng.randrange(3)):
+            s.mark(period + rng.randrange(-60, 1600), t + rng.randrange(-700, 1700))
+        if rng.randrange(4) == 0:
+            s.add(s.cycle(period, 1), "ready", rng.choice([0, 20, 50, 100]))
+        if rng.randrange(5) == 0:
+            s.add(s.cycle(period, 2), "setvalid", rng.randrange(1 << 13) | rng.randrange(1 << 13))
+        if rng.randrange(8) == 0:
+            s.add(s.cycle(period + rng.randrange(1500, 1800), 3), "ovr")
+        period += rng.choice([rng.randrange(10, 60), rng.randrange(60, 400)])
+    s.add(s.cycle(period + 2000), "setvalid", 0x1FFF)
+    s.add(s.cycle(period + 2000), "ready", 100)
+    return period + 5000
+
+
+def reset_mid_traffic(s, base):
+    """Reset with passes in flight, then a trigger in the first cycle after reset."""
+    s.add(s.cycle(base), "ready", 80)
+    s.add(s.cycle(base), "ring", 200, 900, 20, 300)
+    t = s.trigger(base + 100)
+    s.trigger(base + 400)
+    s.reset(t + 1537 + 5, 37, 6)
+    s.add(s.reset_end, "evt", 0, 12345, 0x003, ALL)
+    s.add(s.reset_end, "ready", 100)
+    s.add(s.reset_end, "ring", 4, 40, 20, 200)
+    s.trigger(600)
+    s.trigger(900, ch_en=0x00F)
+    return 900 + 4000
+
+
+def main():
+    build = Path(sys.argv[1])
+    build.mkdir(parents=True, exist_ok=True)
+    s = Stimulus(seed=7)
+    s.add(0, "period", PERIOD)
+    base = 0
+    for scenario in (basic, pileup, join_race, store, refusals, queue_full, stalled_output,
+                     overrun, random_mix):
+        base = scenario(s, base)
+    base = reset_mid_traffic(s, base)
+    s.add(s.cycle(base), "end")
+    s.write(build / "stim.txt")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,256 @@
+// Admission of triggers against the busy-until prediction, and the latest pulse register.
+`include "lh_assert.svh"
+
+module lh_sched_admit
+  import lh_pkg::*;
+#(
+    parameter int unsigned ChargeW = 9,
+    parameter int unsigned WorkW   = 16
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic      [  SidxW-1:0] now_i,
+    input  logic                    period_start_i,
+    input  logic      [  NumCh-1:0] ch_en_i,
+    input  logic                    evt_valid_i,
+    input  lh_event_t               evt_i,
+    input  logic                    mark_valid_i,
+    input  lh_mark_t                mark_i,
+    input  logic                    queue_free_i,     // an entry can be allocated
+    input  logic      [  WorkW-1:0] active_charge_i,  // unissued passes of the started event
+    input  logic                    leave_valid_i,    // an event leaves the waiting set
+    input  logic      [  WorkW-1:0] leave_charge_i,
+    output logic                    arr_valid_o,
+    output logic                    arr_admit_o,
+    output lh_event_t               arr_evt_o,
+    output logic      [  NumCh-1:0] arr_ch_en_o,
+    output logic      [ChargeW-1:0] arr_charge_o,
+    output logic                    arr_pileup_o,
+    output logic                    probe_valid_o,
+    output logic      [  SidxW-1:0] probe_sidx_o,     // P + 512, for window compares
+    output logic      [   SeqW-1:0] seq_next_o
+);
+
+  // STAGE 0: ARRIVAL
+  logic [ChW-1:0] enabled_count;
+  logic [ChargeW-1:0] charge;
+
+  assign enabled_count = ChW'($countones(ch_en_i));
+
+  always_comb begin
+    if (enabled_count == '0) begin
+      charge = '0;
+    end else begin
+      charge = ChargeW'(FirstPassPeriods) + ChargeW'(enabled_count - 1'b1) * ChargeW'(PassPeriods);
+    end
+  end
+
+  logic evt_q;
+  lh_event_t evt_data_q;
+  logic [NumCh-1:0] ch_en_q;
+  logic [ChargeW-1:0] charge_q;
+  logic [SidxW-1:0] start_min_q;  // T + StartLag
+  logic [SidxW-1:0] start_min_fin_q;  // T + StartLag + C
+  logic [SidxW-1:0] limit_q;  // latest start that still meets the deadline with the reserve
+  logic [SidxW-1:0] win_lo_q;  // T - 512
+  logic mark_q;
+  logic [SidxW-1:0] mark_sidx_q;
+  logic [SidxW-1:0] probe_high_q;  // P + 512 of the mark or trigger
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= 1'b0;
+      mark_q <= 1'b0;
+      evt_data_q <= '0;
+      ch_en_q <= '0;
+      charge_q <= '0;
+      start_min_q <= '0;
+      start_min_fin_q <= '0;
+      limit_q <= '0;
+      win_lo_q <= '0;
+      mark_sidx_q <= '0;
+      probe_high_q <= '0;
+    end else begin
+      evt_q  <= evt_valid_i;
+      mark_q <= mark_valid_i;
+      if (evt_valid_i) begin
+        evt_data_q <= evt_i;
+        ch_en_q <= ch_en_i;
+        charge_q <= charge;
+        start_min_q <= evt_i.t + SidxW'(StartLag);
+        start_min_fin_q <= evt_i.t + SidxW'(StartLag) + SidxW'(charge);
+        limit_q <= evt_i.t + SidxW'(DeadlineLag - PassPeriods) - SidxW'(charge);
+        win_lo_q <= evt_i.t - SidxW'(WinPre);
+        probe_high_q <= evt_i.t + SidxW'(WinPre);
+      end
+      if (mark_valid_i) begin
+        mark_sidx_q  <= mark_i.sidx;
+        probe_high_q <= mark_i.sidx + SidxW'(WinPre);
+      end
+    end
+  end
+
+  // STAGE 0: PERIOD RAISE
+  // The raise is computed here with and without the charge of the event decided in this cycle,
+  // and the stage 1 picks one by that decision, so the add stays out of the compare cycle.
+  logic [WorkW-1:0] pending_q;  // charges of admitted events not yet started
+  logic [WorkW-1:0] work;
+  logic raise_q;
+  logic raise_with_q;
+  logic [SidxW-1:0] raise_base_q;
+  logic [SidxW-1:0] raise_with_evt_q;
+  logic admitted_q;
+
+  assign work = pending_q + active_charge_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_q <= 1'b0;
+      raise_with_q <= 1'b0;
+      raise_base_q <= '0;
+      raise_with_evt_q <= '0;
+    end else begin
+      raise_q <= period_start_i;
+      if (period_start_i) begin
+        raise_with_q <= evt_q;
+        raise_base_q <= now_i + SidxW'(work);
+        raise_with_evt_q <= now_i + SidxW'(work) + SidxW'(charge_q);
+      end
+    end
+  end
+
+  // STAGE 1: DECISION
+  logic [SidxW-1:0] busy_q;  // B
+  logic [SidxW-1:0] raise_value;
+  logic [SidxW-1:0] diff_busy_raise;
+  logic [SidxW-1:0] diff_busy_start;
+  logic [SidxW-1:0] diff_raise_start;
+  logic [SidxW-1:0] diff_busy_limit;
+  logic [SidxW-1:0] diff_raise_limit;
+  logic [SidxW-1:0] diff_start_limit;
+  logic raise_hit;
+  logic base_after_start;
+  logic base_in_time;
+  logic [SidxW-1:0] base;
+  logic [SidxW-1:0] base_fin;
+  logic deadline_ok;
+  logic [SidxW-1:0] finish;
+  logic admit;
+
+  assign raise_value = (raise_with_q && admitted_q) ? raise_with_evt_q : raise_base_q;
+
+  assign diff_busy_raise = busy_q - raise_value;
+  assign diff_busy_start = busy_q - start_min_q;
+  assign diff_raise_start = raise_value - start_min_q;
+  assign diff_busy_limit = busy_q - limit_q;
+  assign diff_raise_limit = raise_value - limit_q;
+  assign diff_start_limit = start_min_q - limit_q;
+
+  assign raise_hit = raise_q && diff_busy_raise[SidxW-1];
+
+  always_comb begin
+    if (raise_hit) begin
+      base = raise_value;
+      base_fin = raise_value + SidxW'(charge_q);
+      base_after_start = !diff_raise_start[SidxW-1];
+      base_in_time = diff_raise_limit[SidxW-1];
+    end else begin
+      base = busy_q;
+      base_fin = busy_q + SidxW'(charge_q);
+      base_after_start = !diff_busy_start[SidxW-1];
+      base_in_time = diff_busy_limit[SidxW-1];
+    end
+    deadline_ok = base_after_start ? base_in_time : diff_start_limit[SidxW-1];
+    finish = base_after_start ? base_fin : start_min_fin_q;
+  end
+
+  assign admit = evt_q && deadline_ok && queue_free_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      admitted_q <= 1'b0;
+      pending_q <= '0;
+    end else begin
+      admitted_q <= admit;
+      if (admit) begin
+        busy_q <= finish;
+      end else begin
+        busy_q <= base;
+      end
+      pending_q <= pending_q + (admit ? WorkW'(charge_q) : '0)
+                 - (leave_valid_i ? leave_charge_i : '0);
+    end
+  end
+
+  // LATEST PULSE
+  // Marks arrive roughly but not strictly in sample order, so the register keeps the latest
+  // index rather than the last one received. It is dropped once far behind to avoid a false
+  // match after the sample index wraps.
+  localparam int unsigned StaleBit = 16;
+
+  logic latest_valid_q;
+  logic [SidxW-1:0] latest_q;
+  logic [SidxW-1:0] probe_sidx;
+  logic [SidxW-1:0] diff_probe_latest;
+  logic [SidxW-1:0] diff_latest_win;
+  logic [SidxW-1:0] latest_age;
+
+  assign probe_sidx = evt_q ? evt_data_q.t : mark_sidx_q;
+  assign diff_probe_latest = probe_sidx - latest_q;
+  assign diff_latest_win = latest_q - win_lo_q;
+  assign latest_age = now_i - latest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_valid_q <= 1'b0;
+      latest_q <= '0;
+    end else begin
+      if ((evt_q || mark_q) && (!latest_valid_q || !diff_probe_latest[SidxW-1])) begin
+        latest_valid_q <= 1'b1;
+        latest_q <= probe_sidx;
+      end else if (!latest_age[SidxW-1] && (latest_age[SidxW-2:StaleBit] != '0)) begin
+        latest_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign arr_valid_o = evt_q;
+  assign arr_admit_o = admit;
+  assign arr_evt_o = evt_data_q;
+  assign arr_ch_en_o = ch_en_q;
+  assign arr_charge_o = charge_q;
+  assign arr_pileup_o = latest_valid_q && (diff_latest_win < SidxW'(WinLen));
+  assign probe_valid_o = evt_q || mark_q;
+  assign probe_sidx_o = probe_high_q;
+
+  // SEQUENCE COUNTER
+  logic [SeqW-1:0] seq_q;
+  logic seq_mismatch_unused;  // no counter port for the voted copies
+  logic mark_ch_unused;
+
+  assign mark_ch_unused = ^mark_i.ch;
+
+  lh_tmr_reg #(
+      .Width(SeqW),
+      .ResetValue('0)
+  ) u_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(evt_valid_i),
+      .wdata_i(seq_q + 1'b1),
+      .q_o(seq_q),
+      .mismatch_o(seq_mismatch_unused)
+  );
+
+  assign seq_next_o = seq_q;
+
+  // ASSERTIONS
+  `LH_ASSERT(AdmitEvtMarkApart, !(evt_valid_i && mark_valid_i), clk_i, rst_ni)
+  `LH_ASSERT(AdmitPendingNoWrap,
+             !(leave_valid_i && (leave_charge_i > pending_q + (admit ? WorkW'(charge_q) : '0))),
+             clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(AdmitBusyKnown, busy_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,495 @@
+// Pass dispatch with set holds and pass ids, and per-event channel result assembly.
+`include "lh_assert.svh"
+
+module lh_sched_pass
+  import lh_pkg::*;
+#(
+    parameter  int unsigned ChargeW  = 9,
+    parameter  int unsigned WorkW    = 16,
+    parameter  int unsigned NumSlots = 2,
+    localparam int unsigned SlotW    = (NumSlots > 1) ? $clog2(NumSlots) : 1,
+    localparam int unsigned NumIds   = 1 << PassIdW
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic          [   SidxW-1:0] now_i,
+    // event start and overrun stop
+    input  logic                         start_i,
+    input  logic          [   SlotW-1:0] start_slot_i,
+    input  logic          [   NumCh-1:0] start_ch_en_i,
+    input  logic          [   SidxW-1:0] start_t_i,
+    input  logic          [ ChargeW-1:0] start_charge_i,
+    input  logic                         stop_i,
+    input  logic          [   SlotW-1:0] stop_slot_i,
+    output logic                         idle_o,
+    output logic          [   WorkW-1:0] active_charge_o,
+    // ring
+    output logic                         pass_valid_o,
+    input  logic                         pass_ready_i,
+    output lh_pass_cmd_t                 pass_o,
+    input  logic                         stat_valid_i,
+    input  lh_pass_stat_t                stat_i,
+    // filter
+    input  logic                         res_valid_i,
+    input  lh_of_result_t                res_i,
+    // coefficient store
+    output logic                         hold_req_o,
+    output logic          [  SetIdW-1:0] hold_set_o,
+    input  logic                         hold_done_i,
+    input  logic                         hold_ok_i,
+    output logic                         release_o,
+    output logic          [  SetIdW-1:0] release_set_o,
+    input  logic          [ NumSets-1:0] degraded_i,
+    // results
+    output logic          [NumSlots-1:0] slot_done_o,
+    output lh_ch_result_t                slot_ch_o      [NumSlots][NumCh],
+    output logic          [        31:0] event_cycles_o
+);
+
+  typedef enum logic [1:0] {
+    DispIdle,
+    DispSelect,
+    DispHold,
+    DispPass
+  } disp_state_e;
+
+  // PASS IDS
+  logic [NumIds-1:0] id_busy_q;
+  logic [NumIds-1:0] id_held_q;
+  logic [NumIds-1:0] id_discard_q;
+  logic [NumIds-1:0] id_degraded_q;
+  logic [ChW-1:0] id_ch_q[NumIds];
+  logic [SlotW-1:0] id_slot_q[NumIds];
+
+  logic id_free;
+  logic [PassIdW-1:0] free_id;
+
+  always_comb begin
+    id_free = 1'b0;
+    free_id = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (!id_busy_q[i]) begin
+        id_free = 1'b1;
+        free_id = PassIdW'(i);
+      end
+    end
+  end
+
+  // DISPATCHER
+  disp_state_e state_q, state_d;
+  logic [SlotW-1:0] slot_q;
+  logic [SidxW-1:0] t_q;
+  logic [NumCh-1:0] mask_q, mask_d;
+  logic [ChW-1:0] ch_q;
+  logic [PassIdW-1:0] id_q;
+  logic first_q;
+  logic stop_q;
+  logic [WorkW-1:0] charge_q, charge_d;
+
+  logic [ChW-1:0] next_ch;
+  logic [NumCh-1:0] ch_bit;
+  logic stop_here;
+  logic reserve;
+  logic held;
+  logic no_coef;
+  logic abort;
+  logic accept;
+  logic resolve;
+  logic [WorkW-1:0] resolve_charge;
+
+  always_comb begin
+    next_ch = '0;
+    for (int c = NumCh - 1; c >= 0; c--) begin
+      if (mask_q[c]) begin
+        next_ch = ChW'(c);
+      end
+    end
+  end
+
+  assign ch_bit = NumCh'(1) << ch_q;
+  assign stop_here = stop_i && (stop_slot_i == slot_q) && (state_q != DispIdle);
+  assign reserve = (state_q == DispSelect) && (mask_q != '0) && id_free;
+  assign held = (state_q == DispHold) && hold_done_i && hold_ok_i && !stop_q && !stop_here;
+  assign no_coef = (state_q == DispHold) && hold_done_i && !hold_ok_i && !stop_q;
+  assign abort = (state_q == DispHold) && hold_done_i && hold_ok_i && (stop_q || stop_here);
+  assign accept = (state_q == DispPass) && pass_ready_i;
+  assign resolve = no_coef || (accept && !stop_q);
+  assign resolve_charge = first_q ? WorkW'(FirstPassPeriods) : WorkW'(PassPeriods);
+
+  assign hold_req_o = reserve;
+  assign hold_set_o = SetIdW'(next_ch);
+  assign pass_valid_o = (state_q == DispPass);
+  assign pass_o = '{id: id_q, ch: ch_q, t: t_q};
+  assign idle_o = (state_q == DispIdle);
+  assign active_charge_o = charge_q;
+
+  always_comb begin
+    state_d  = state_q;
+    mask_d   = mask_q;
+    charge_d = charge_q;
+    unique case (state_q)
+      DispIdle: begin
+        if (start_i) begin
+          state_d  = (start_ch_en_i != '0) ? DispSelect : DispIdle;
+          mask_d   = start_ch_en_i;
+          charge_d = WorkW'(start_charge_i);
+        end
+      end
+      DispSelect: begin
+        if (mask_q == '0) begin
+          state_d = DispIdle;
+        end else if (reserve) begin
+          state_d = DispHold;
+        end
+      end
+      DispHold: begin
+        if (hold_done_i) begin
+          if (stop_q || (stop_here && hold_ok_i)) begin
+            state_d = DispIdle;
+          end else if (hold_ok_i) begin
+            state_d = DispPass;
+          end else begin
+            mask_d  = mask_q & ~ch_bit;
+            state_d = (mask_d == '0) ? DispIdle : DispSelect;
+          end
+        end
+      end
+      DispPass: begin
+        if (pass_ready_i) begin
+          mask_d  = mask_q & ~ch_bit;
+          state_d = (stop_q || (mask_d == '0)) ? DispIdle : DispSelect;
+        end
+      end
+      default: state_d = DispIdle;
+    endcase
+
+    if (resolve) begin
+      charge_d = charge_q - resolve_charge;
+    end
+
+    // An overrun stops the event where it stands. A hold already asked for is answered and
+    // given back, and a pass already offered stays valid until the ring takes it.
+    if (stop_here) begin
+      mask_d   = '0;
+      charge_d = '0;
+      if (state_d == DispSelect) begin
+        state_d = DispIdle;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DispIdle;
+      slot_q <= '0;
+      t_q <= '0;
+      mask_q <= '0;
+      ch_q <= '0;
+      id_q <= '0;
+      first_q <= 1'b0;
+      stop_q <= 1'b0;
+      charge_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      mask_q   <= mask_d;
+      charge_q <= charge_d;
+      if (start_i && (state_q == DispIdle)) begin
+        slot_q  <= start_slot_i;
+        t_q     <= start_t_i;
+        first_q <= 1'b1;
+        stop_q  <= 1'b0;
+      end else begin
+        if (resolve) begin
+          first_q <= 1'b0;
+        end
+        if (stop_here) begin
+          stop_q <= 1'b1;
+        end
+      end
+      if (reserve) begin
+        ch_q <= next_ch;
+        id_q <= free_id;
+      end
+    end
+  end
+
+  // ID TABLE
+  logic [NumIds-1:0] res_id_bit;
+  logic res_known;
+  logic res_apply;
+  logic stat_apply;
+  logic [ChW-1:0] res_ch;
+  logic [SlotW-1:0] res_slot;
+  logic [ChW-1:0] stat_ch;
+  logic [SlotW-1:0] stat_slot;
+  logic res_degraded;
+
+  assign res_id_bit = res_valid_i ? (NumIds'(1) << res_i.id) : '0;
+  assign res_ch = id_ch_q[res_i.id];
+  assign res_slot = id_slot_q[res_i.id];
+  assign stat_ch = id_ch_q[stat_i.id];
+  assign stat_slot = id_slot_q[stat_i.id];
+  assign res_known = res_valid_i && id_busy_q[res_i.id];
+  assign res_degraded = id_degraded_q[res_i.id] || degraded_i[res_ch];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q <= '0;
+      id_held_q <= '0;
+      id_discard_q <= '0;
+      id_degraded_q <= '0;
+      for (int i = 0; i < NumIds; i++) begin
+        id_ch_q[i]   <= '0;
+        id_slot_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumIds; i++) begin
+        if (reserve && (free_id == PassIdW'(i))) begin
+          id_busy_q[i] <= 1'b1;
+          id_held_q[i] <= 1'b0;
+          id_discard_q[i] <= 1'b0;
+          id_degraded_q[i] <= 1'b0;
+          id_ch_q[i] <= next_ch;
+          id_slot_q[i] <= slot_q;
+        end else begin
+          if ((no_coef || abort) && (id_q == PassIdW'(i))) begin
+            id_busy_q[i] <= 1'b0;
+          end
+          if (res_id_bit[i]) begin
+            id_busy_q[i] <= 1'b0;
+          end
+          if (held && (id_q == PassIdW'(i))) begin
+            id_held_q[i] <= 1'b1;
+            id_degraded_q[i] <= degraded_i[id_ch_q[i]];
+          end else if (id_held_q[i] && degraded_i[id_ch_q[i]]) begin
+            id_degraded_q[i] <= 1'b1;
+          end
+          if (stop_i && id_busy_q[i] && (id_slot_q[i] == stop_slot_i)) begin
+            id_discard_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // RELEASE
+  // A result and a hold given back after an overrun can meet in one cycle. The result's
+  // release goes first and the other waits one cycle.
+  logic abort_pend_q;
+  logic [SetIdW-1:0] abort_set_q;
+  logic release_q;
+  logic [SetIdW-1:0] release_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_pend_q <= 1'b0;
+      abort_set_q <= '0;
+      release_q <= 1'b0;
+      release_set_q <= '0;
+    end else begin
+      release_q <= 1'b0;
+      if (res_known) begin
+        release_q <= 1'b1;
+        release_set_q <= SetIdW'(res_ch);
+        if (abort) begin
+          abort_pend_q <= 1'b1;
+          abort_set_q  <= SetIdW'(ch_q);
+        end
+      end else if (abort) begin
+        release_q <= 1'b1;
+        release_set_q <= SetIdW'(ch_q);
+      end else if (abort_pend_q) begin
+        release_q <= 1'b1;
+        release_set_q <= abort_set_q;
+        abort_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  assign release_o = release_q;
+  assign release_set_o = release_set_q;
+
+  // RESULT SLOTS
+  logic [NumCh-1:0] slot_en_q[NumSlots];
+  logic [NumCh-1:0] slot_final_q[NumSlots];
+  lh_ch_result_t slot_res_q[NumSlots][NumCh];
+
+  assign res_apply = res_known && !id_discard_q[res_i.id] && !slot_final_q[res_slot][res_ch];
+  assign stat_apply = stat_valid_i && id_busy_q[stat_i.id] && !id_discard_q[stat_i.id] &&
+      !slot_final_q[stat_slot][stat_ch];
+
+  lh_ch_result_t res_value;
+
+  always_comb begin
+    res_value = slot_res_q[res_slot][res_ch];
+    res_value.flags[ChFlagNoCoef] = res_i.no_coef;
+    res_value.flags[ChFlagCheckFail] = res_i.check_fail;
+    res_value.flags[ChFlagDegraded] = res_degraded;
+    if (res_i.no_coef) begin
+      res_value.amp   = '0;
+      res_value.chi2  = '0;
+      res_value.delay = '0;
+    end else begin
+      res_value.amp   = res_i.amp;
+      res_value.chi2  = res_i.chi2;
+      res_value.delay = DelayW'(res_i.peak) - DelayW'(WinPre);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        slot_en_q[s] <= '0;
+        slot_final_q[s] <= '0;
+        for (int c = 0; c < NumCh; c++) begin
+          slot_res_q[s][c] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_i && (start_slot_i == SlotW'(s))) begin
+          slot_en_q[s] <= start_ch_en_i;
+          slot_final_q[s] <= '0;
+          for (int c = 0; c < NumCh; c++) begin
+            slot_res_q[s][c] <= '0;
+          end
+        end else begin
+          for (int c = 0; c < NumCh; c++) begin
+            if (no_coef && (slot_q == SlotW'(s)) && (ch_q == ChW'(c))) begin
+              slot_final_q[s][c] <= 1'b1;
+              slot_res_q[s][c].flags[ChFlagNoCoef] <= 1'b1;
+            end else if (res_apply && (res_slot == SlotW'(s)) && (res_ch == ChW'(c))) begin
+              slot_final_q[s][c] <= 1'b1;
+              slot_res_q[s][c]   <= res_value;
+            end else if (stop_i && (stop_slot_i == SlotW'(s)) && slot_en_q[s][c] &&
+                         !slot_final_q[s][c]) begin
+              slot_final_q[s][c] <= 1'b1;
+              slot_res_q[s][c] <= '0;
+              slot_res_q[s][c].flags[ChFlagOverrun] <= 1'b1;
+            end else if (stat_apply && (stat_slot == SlotW'(s)) && (stat_ch == ChW'(c))) begin
+              slot_res_q[s][c].baseline <= stat_i.baseline;
+              slot_res_q[s][c].flags[ChFlagSat] <= stat_i.sat;
+              slot_res_q[s][c].flags[ChFlagUncorr] <= stat_i.uncorr;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_done_o[s] = &(slot_final_q[s] | ~slot_en_q[s]);
+      for (int c = 0; c < NumCh; c++) begin
+        slot_ch_o[s][c] = slot_res_q[s][c];
+      end
+    end
+  end
+
+  // EVENT CYCLES
+  logic [31:0] cycle_q;
+  logic [31:0] stamp_q[NumSlots];
+  logic [NumSlots-1:0] stamped_q;
+  logic [NumSlots-1:0] done_prev_q;
+  logic [NumSlots-1:0] done_rise;
+  logic [31:0] event_cycles_q;
+
+  assign done_rise = slot_done_o & ~done_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      stamped_q <= '0;
+      done_prev_q <= '1;
+      event_cycles_q <= '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        stamp_q[s] <= '0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      done_prev_q <= slot_done_o;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_i && (start_slot_i == SlotW'(s))) begin
+          stamped_q[s] <= 1'b0;
+        end else if (accept && (slot_q == SlotW'(s)) && !stamped_q[s]) begin
+          stamped_q[s] <= 1'b1;
+          stamp_q[s]   <= cycle_q + 1'b1;
+        end
+        if (done_rise[s] && stamped_q[s]) begin
+          event_cycles_q <= cycle_q - stamp_q[s];
+        end
+      end
+    end
+  end
+
+  assign event_cycles_o = event_cycles_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumIds-1:0] id_stat_q;
+  logic [NumIds-1:0] stat_id_bit;
+  logic [SidxW-1:0] now_prev_q;
+  logic [SidxW-1:0] start_period_q[NumSlots];
+  logic [SidxW-1:0] last_done_period_q;
+  logic [ChargeW-1:0] slot_charge_q[NumSlots];
+  logic [SidxW-1:0] charge_base[NumSlots];
+  logic [SidxW-1:0] base_diff[NumSlots];
+
+  assign stat_id_bit = stat_valid_i ? (NumIds'(1) << stat_i.id) : '0;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      base_diff[s]   = start_period_q[s] - last_done_period_q;
+      charge_base[s] = base_diff[s][SidxW-1] ? last_done_period_q : start_period_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_stat_q <= '0;
+      now_prev_q <= '0;
+      last_done_period_q <= '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        start_period_q[s] <= '0;
+        slot_charge_q[s]  <= '0;
+      end
+    end else begin
+      id_stat_q  <= (id_stat_q | stat_id_bit) & ~(reserve ? (NumIds'(1) << free_id) : '0);
+      now_prev_q <= now_i;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_i && (start_slot_i == SlotW'(s))) begin
+          start_period_q[s] <= now_i;
+          slot_charge_q[s]  <= start_charge_i;
+        end
+        if (done_rise[s] && stamped_q[s]) begin
+          last_done_period_q <= now_prev_q;
+        end
+      end
+    end
+  end
+`else
+  logic now_unused;  // only the charge check reads the period
+  assign now_unused = ^now_i;
+`endif
+
+  `LH_ASSERT(PassStartIdle, start_i |-> (state_q == DispIdle), clk_i, rst_ni)
+  `LH_ASSERT(PassHoldAnswered, (state_q == DispHold) |-> hold_done_i, clk_i, rst_ni)
+  `LH_ASSERT(PassNoStrayHoldDone, hold_done_i |-> (state_q == DispHold), clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(PassHandshake, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)
+  `LH_ASSERT(
+      PassStatKnownId,
+      stat_valid_i |-> (id_busy_q[stat_i.id] && id_held_q[stat_i.id] && !id_stat_q[stat_i.id]),
+      clk_i, rst_ni)
+  `LH_ASSERT(PassResultAfterStat, res_valid_i |-> (id_busy_q[res_i.id] && id_stat_q[res_i.id]),
+             clk_i, rst_ni)
+  `LH_ASSERT(PassChargeNoWrap, resolve |-> (charge_q >= resolve_charge), clk_i, rst_ni)
+  `LH_ASSERT(PassChargeEmpty, (state_q == DispIdle) |-> (charge_q == '0), clk_i, rst_ni)
+  for (genvar s = 0; s < NumSlots; s++) begin : g_charge_check
+    // The last result must come by the end of period max(start, previous finish) + C.
+    `LH_ASSERT(PassWithinCharge,
+               (done_rise[s] && stamped_q[s]) |->
+               ((now_prev_q - charge_base[s]) <= SidxW'(slot_charge_q[s])),
+               clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,475 @@
+// Event queue with refusal runs, pile-up marking, start selection, window lock and record order.
+`include "lh_assert.svh"
+
+module lh_sched_queue
+  import lh_pkg::*;
+#(
+    parameter  int unsigned ChargeW  = 9,
+    parameter  int unsigned WorkW    = 16,
+    parameter  int unsigned NumSlots = 2,
+    localparam int unsigned SlotW    = (NumSlots > 1) ? $clog2(NumSlots) : 1,
+    localparam int unsigned CountW   = QueueIdxW + 1
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic          [   SidxW-1:0] now_i,
+    input  logic                         period_start_i,
+    // arrivals
+    input  logic                         arr_valid_i,
+    input  logic                         arr_admit_i,
+    input  lh_event_t                    arr_evt_i,
+    input  logic          [   NumCh-1:0] arr_ch_en_i,
+    input  logic          [ ChargeW-1:0] arr_charge_i,
+    input  logic                         arr_pileup_i,
+    input  logic                         probe_valid_i,
+    input  logic          [   SidxW-1:0] probe_sidx_i,
+    output logic                         queue_free_o,
+    output logic                         queue_empty_o,
+    output logic                         leave_valid_o,
+    output logic          [   WorkW-1:0] leave_charge_o,
+    // dispatch
+    input  logic                         disp_idle_i,
+    output logic                         start_o,
+    output logic          [   SlotW-1:0] start_slot_o,
+    output logic          [   NumCh-1:0] start_ch_en_o,
+    output logic          [   SidxW-1:0] start_t_o,
+    output logic          [ ChargeW-1:0] start_charge_o,
+    output logic                         stop_o,
+    output logic          [   SlotW-1:0] stop_slot_o,
+    input  logic          [NumSlots-1:0] slot_done_i,
+    input  lh_ch_result_t                slot_ch_i     [NumSlots][NumCh],
+    // ring lock
+    output logic                         lock_valid_o,
+    output logic          [   SidxW-1:0] lock_sidx_o,
+    input  logic                         overrun_i,
+    // records
+    output logic                         rec_valid_o,
+    input  logic                         rec_ready_i,
+    output lh_rec_hdr_t                  rec_hdr_o,
+    output lh_ch_result_t                rec_ch_o      [   NumCh]
+);
+
+  localparam int unsigned RunW = 32;
+
+  // ENTRIES
+  logic [QueueDepth-1:0] used_q;
+  logic [QueueDepth-1:0] has_event_q;
+  logic [QueueDepth-1:0] pileup_q;
+  logic [QueueDepth-1:0] started_q;
+  logic [QueueDepth-1:0] late_q;
+  logic [QueueDepth-1:0] overrun_q;  // overrun before start
+  logic [SidxW-1:0] t_q[QueueDepth];
+  logic [TsW-1:0] ts_q[QueueDepth];
+  logic [NumCh-1:0] fired_q[QueueDepth];
+  logic [NumCh-1:0] ch_en_q[QueueDepth];
+  logic [ChargeW-1:0] charge_q[QueueDepth];
+  logic [SlotW-1:0] slot_q[QueueDepth];
+  logic [RunW-1:0] run_count_q[QueueDepth];
+  logic [SidxW-1:0] run_t_q[QueueDepth];
+  logic [TsW-1:0] run_ts_q[QueueDepth];
+
+  // POINTERS
+  logic [QueueIdxW-1:0] head_q;
+  logic [QueueIdxW-1:0] tail_q;
+  logic [QueueIdxW-1:0] open_q;  // next entry to start
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] open_count_q;
+  logic out_event_done_q;  // event record of the head taken
+  logic [RunW-1:0] out_run_q;  // next run record of the head
+  logic [NumSlots-1:0] slot_busy_q;
+
+  logic [QueueIdxW-1:0] last_idx;
+  assign last_idx = tail_q - 1'b1;
+
+  // DONE STATE
+  logic [QueueDepth-1:0] entry_done;
+
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      entry_done[i] = !has_event_q[i] || late_q[i] || overrun_q[i] ||
+          (started_q[i] && (slot_done_i[slot_q[i]] ||
+                            ((QueueIdxW'(i) == head_q) && out_event_done_q)));
+    end
+  end
+
+  // ARRIVAL
+  logic alloc;
+  logic join_run;
+  logic join_head;
+
+  assign queue_free_o = (count_q != CountW'(QueueDepth));
+  assign queue_empty_o = (count_q == '0);
+  assign alloc = arr_valid_i && (arr_admit_i || (count_q == '0));
+  assign join_run = arr_valid_i && !arr_admit_i && (count_q != '0);
+  assign join_head = join_run && (last_idx == head_q);
+
+  // RECORD OUTPUT
+  logic settled_q;
+  logic [QueueIdxW-1:0] settled_idx_q;
+  logic event_part;
+  logic event_ready;
+  logic handshake;
+  logic free_head;
+  logic [RunW-1:0] head_run_count;
+
+  assign head_run_count = run_count_q[head_q];
+  assign event_part = has_event_q[head_q] && !out_event_done_q;
+  assign event_ready = late_q[head_q] || (settled_q && (settled_idx_q == head_q) &&
+      (overrun_q[head_q] || (started_q[head_q] && slot_done_i[slot_q[head_q]])));
+  assign rec_valid_o = (count_q != '0) && (!event_part || event_ready);
+  assign handshake = rec_valid_o && rec_ready_i;
+  assign free_head = handshake && !join_head &&
+      (event_part ? (head_run_count == '0) : (out_run_q + 1'b1 == head_run_count));
+
+  // RECORD SETTLING
+  // A mark reaches the queue up to 8 * 15 + 16 periods after its firing, later than the start
+  // lag allows for. An event record is therefore held until period T + 1672, so that every
+  // mark of its window has been compared.
+  localparam int unsigned MarkLag = 8 * ((1 << CoincW) - 1) + 16;
+  localparam int unsigned SettleLag = WinLen - WinPre + MarkLag;
+
+  logic [SidxW-1:0] settle_diff;
+
+  assign settle_diff = now_i - t_q[head_q] - SidxW'(SettleLag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+      settled_idx_q <= '0;
+    end else begin
+      settled_q <= !settle_diff[SidxW-1];
+      settled_idx_q <= head_q;
+    end
+  end
+
+  // PILE-UP
+  logic [QueueDepth-1:0] pileup_hit;
+  logic [SidxW-1:0] probe_diff[QueueDepth];
+
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      probe_diff[i] = probe_sidx_i - t_q[i];
+      pileup_hit[i] = probe_valid_i && used_q[i] && has_event_q[i] &&
+          (probe_diff[i] < SidxW'(WinLen)) &&
+          !(rec_valid_o && event_part && (QueueIdxW'(i) == head_q));
+    end
+  end
+
+  // OVERRUN
+  // The ring registers its lock compare, so overrun_i belongs to the lock published one cycle
+  // earlier. Using the current one could flag the next event when the lock has just moved.
+  logic [QueueIdxW-1:0] lock_pub_q;
+  logic lock_valid_q;
+  logic [QueueIdxW-1:0] hit_idx_q;  // lock seen by the ring write that raised overrun_i
+  logic hit_valid_q;
+  logic overrun_hit;
+  logic overrun_waiting;
+  logic overrun_started;
+
+  assign overrun_hit = overrun_i && hit_valid_q && !entry_done[hit_idx_q];
+  assign overrun_waiting = overrun_hit && !started_q[hit_idx_q];
+  assign overrun_started = overrun_hit && started_q[hit_idx_q];
+  assign stop_o = overrun_started;
+  assign stop_slot_o = slot_q[hit_idx_q];
+
+  // START
+  // Starts are tried once per period, in the cycle after the period opens, with compares
+  // registered in the opening cycle.
+  logic open_valid;
+  logic open_skip;
+  logic eval_q;
+  logic [QueueIdxW-1:0] eval_idx_q;
+  logic opened_q;
+  logic late_at_start_q;
+  logic [SidxW-1:0] opened_diff;
+  logic [SidxW-1:0] late_diff;
+  logic slot_free;
+  logic [SlotW-1:0] free_slot;
+  logic start_go;
+  logic open_advance;
+
+  assign open_valid  = (open_count_q != '0);
+  assign open_skip   = open_valid && (!has_event_q[open_q] || overrun_q[open_q]);
+  assign opened_diff = now_i - t_q[open_q] - SidxW'(StartLag);
+  assign late_diff   = now_i + SidxW'(charge_q[open_q]) - t_q[open_q] - SidxW'(DeadlineLag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_q <= 1'b0;
+      eval_idx_q <= '0;
+      opened_q <= 1'b0;
+      late_at_start_q <= 1'b0;
+    end else begin
+      eval_q <= period_start_i && open_valid && !open_skip;
+      eval_idx_q <= open_q;
+      opened_q <= !opened_diff[SidxW-1];
+      late_at_start_q <= !late_diff[SidxW-1];
+    end
+  end
+
+  always_comb begin
+    slot_free = 1'b0;
+    free_slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) begin
+        slot_free = 1'b1;
+        free_slot = SlotW'(s);
+      end
+    end
+  end
+
+  assign start_go = eval_q && open_valid && !open_skip && (eval_idx_q == open_q) && opened_q &&
+      disp_idle_i && (late_at_start_q || slot_free) &&
+      !(overrun_waiting && (hit_idx_q == open_q));
+  assign start_o = start_go && !late_at_start_q;
+  assign start_slot_o = free_slot;
+  assign start_ch_en_o = ch_en_q[open_q];
+  assign start_t_o = t_q[open_q];
+  assign start_charge_o = charge_q[open_q];
+  assign open_advance = open_skip || start_go;
+
+  assign leave_valid_o = start_go || overrun_waiting;
+  assign leave_charge_o = (start_go ? WorkW'(charge_q[open_q]) : '0) +
+      (overrun_waiting ? WorkW'(charge_q[hit_idx_q]) : '0);
+
+  // LOCK
+  // The oldest unfinished entry is found in one step from the head, so a run of finished
+  // entries never leaves the lock invalid in between.
+  logic [QueueDepth-1:0] unfinished;
+  logic [2*QueueDepth-1:0] unfinished_twice;
+  logic [QueueDepth-1:0] unfinished_from_head;
+  logic [QueueIdxW-1:0] oldest_offset;
+  logic [QueueIdxW-1:0] oldest_idx;
+
+  assign unfinished = used_q & ~entry_done;
+  assign unfinished_twice = {unfinished, unfinished};
+  assign unfinished_from_head = unfinished_twice[{1'b0, head_q}+:QueueDepth];
+
+  always_comb begin
+    oldest_offset = '0;
+    for (int i = QueueDepth - 1; i >= 0; i--) begin
+      if (unfinished_from_head[i]) begin
+        oldest_offset = QueueIdxW'(i);
+      end
+    end
+  end
+
+  assign oldest_idx = head_q + oldest_offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_valid_q <= 1'b0;
+      lock_pub_q   <= '0;
+      hit_valid_q  <= 1'b0;
+      hit_idx_q    <= '0;
+      lock_sidx_o  <= '0;
+    end else begin
+      lock_valid_q <= (unfinished != '0);
+      lock_pub_q   <= oldest_idx;
+      hit_valid_q  <= lock_valid_q;
+      hit_idx_q    <= lock_pub_q;
+      lock_sidx_o  <= t_q[oldest_idx] - SidxW'(WinPre);
+    end
+  end
+
+  assign lock_valid_o = lock_valid_q;
+
+  // POINTER UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      open_q <= '0;
+      count_q <= '0;
+      open_count_q <= '0;
+      out_event_done_q <= 1'b0;
+      out_run_q <= '0;
+      slot_busy_q <= '0;
+    end else begin
+      if (alloc) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      count_q <= count_q + CountW'(alloc) - CountW'(free_head);
+      open_count_q <= open_count_q + CountW'(alloc) - CountW'(open_advance);
+      if (open_advance) begin
+        open_q <= open_q + 1'b1;
+      end
+
+      if (free_head) begin
+        head_q <= head_q + 1'b1;
+        out_event_done_q <= 1'b0;
+        out_run_q <= '0;
+      end else if (handshake && event_part) begin
+        out_event_done_q <= 1'b1;
+      end else if (handshake) begin
+        out_run_q <= out_run_q + 1'b1;
+      end
+
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_o && (free_slot == SlotW'(s))) begin
+          slot_busy_q[s] <= 1'b1;
+        end else if (handshake && event_part && started_q[head_q] &&
+                     (slot_q[head_q] == SlotW'(s))) begin
+          slot_busy_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ENTRY UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      has_event_q <= '0;
+      pileup_q <= '0;
+      started_q <= '0;
+      late_q <= '0;
+      overrun_q <= '0;
+    end else begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (alloc && (tail_q == QueueIdxW'(i))) begin
+          used_q[i] <= 1'b1;
+          has_event_q[i] <= arr_admit_i;
+          pileup_q[i] <= arr_pileup_i;
+          started_q[i] <= 1'b0;
+          late_q[i] <= 1'b0;
+          overrun_q[i] <= 1'b0;
+        end else begin
+          if (free_head && (head_q == QueueIdxW'(i))) begin
+            used_q[i] <= 1'b0;
+          end
+          if (pileup_hit[i]) begin
+            pileup_q[i] <= 1'b1;
+          end
+          if (start_go && (open_q == QueueIdxW'(i))) begin
+            started_q[i] <= !late_at_start_q;
+            late_q[i] <= late_at_start_q;
+          end
+          if (overrun_waiting && (hit_idx_q == QueueIdxW'(i))) begin
+            overrun_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        t_q[i] <= '0;
+        ts_q[i] <= '0;
+        fired_q[i] <= '0;
+        ch_en_q[i] <= '0;
+        charge_q[i] <= '0;
+        slot_q[i] <= '0;
+        run_count_q[i] <= '0;
+        run_t_q[i] <= '0;
+        run_ts_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (alloc && (tail_q == QueueIdxW'(i))) begin
+          t_q[i] <= arr_evt_i.t;
+          ts_q[i] <= arr_evt_i.ts;
+          fired_q[i] <= arr_evt_i.fired;
+          ch_en_q[i] <= arr_ch_en_i;
+          charge_q[i] <= arr_charge_i;
+          run_count_q[i] <= arr_admit_i ? '0 : RunW'(1);
+          run_t_q[i] <= arr_evt_i.t;
+          run_ts_q[i] <= arr_evt_i.ts;
+        end else if (join_run && (last_idx == QueueIdxW'(i))) begin
+          run_count_q[i] <= run_count_q[i] + 1'b1;
+          if (run_count_q[i] == '0) begin
+            run_t_q[i]  <= arr_evt_i.t;
+            run_ts_q[i] <= arr_evt_i.ts;
+          end
+        end
+        if (start_o && (open_q == QueueIdxW'(i))) begin
+          slot_q[i] <= free_slot;
+        end
+      end
+    end
+  end
+
+  // DESCRIPTOR
+  logic [SeqW-1:0] out_seq_q;
+  logic out_seq_mismatch_unused;  // no counter port for the voted copies
+
+  lh_tmr_reg #(
+      .Width(SeqW),
+      .ResetValue('0)
+  ) u_out_seq (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(handshake),
+      .wdata_i(out_seq_q + 1'b1),
+      .q_o(out_seq_q),
+      .mismatch_o(out_seq_mismatch_unused)
+  );
+
+  always_comb begin
+    rec_hdr_o = '0;
+    rec_hdr_o.seq = out_seq_q;
+    if (event_part && !late_q[head_q]) begin
+      rec_hdr_o.rtype = RecEvent;
+      rec_hdr_o.cls = ClassInvalid;
+      rec_hdr_o.flags[EvFlagPileup] = pileup_q[head_q];
+      rec_hdr_o.ts = ts_q[head_q];
+      rec_hdr_o.t = t_q[head_q];
+      rec_hdr_o.fired = fired_q[head_q];
+    end else if (event_part) begin
+      rec_hdr_o.rtype = RecOverflow;
+      rec_hdr_o.flags = OvfLate;
+      rec_hdr_o.ts = ts_q[head_q];
+      rec_hdr_o.t = t_q[head_q];
+    end else begin
+      rec_hdr_o.rtype = RecOverflow;
+      rec_hdr_o.flags = OvfRefused;
+      rec_hdr_o.ts = run_ts_q[head_q];
+      rec_hdr_o.t = run_t_q[head_q];
+      rec_hdr_o.run_index = out_run_q;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCh; c++) begin
+      rec_ch_o[c] = '0;
+      if (event_part && !late_q[head_q]) begin
+        if (!ch_en_q[head_q][c]) begin
+          rec_ch_o[c].flags[ChFlagDisabled] = 1'b1;
+        end else if (overrun_q[head_q]) begin
+          rec_ch_o[c].flags[ChFlagOverrun] = 1'b1;
+        end else begin
+          rec_ch_o[c] = slot_ch_i[slot_q[head_q]][c];
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumCh*$bits(lh_ch_result_t)-1:0] rec_ch_flat;
+
+  always_comb begin
+    for (int c = 0; c < NumCh; c++) begin
+      rec_ch_flat[c*$bits(lh_ch_result_t)+:$bits(lh_ch_result_t)] = rec_ch_o[c];
+    end
+  end
+`endif
+
+  `LH_ASSERT(QueueCountRange, count_q <= CountW'(QueueDepth), clk_i, rst_ni)
+  `LH_ASSERT(QueueNoAllocWhenFull, !(alloc && (count_q == CountW'(QueueDepth))), clk_i, rst_ni)
+  `LH_ASSERT(QueueOpenWithin, open_count_q <= count_q, clk_i, rst_ni)
+  `LH_ASSERT(QueueFreeBehindOpen,
+             free_head |-> ((count_q - open_count_q) != '0) || (open_advance && (open_q == head_q)),
+             clk_i, rst_ni)
+  `LH_ASSERT(QueueFreeFinished, free_head |-> entry_done[head_q], clk_i, rst_ni)
+  `LH_ASSERT(QueueRunOnlyHasRun, (count_q != '0) && !event_part |-> (head_run_count != '0), clk_i,
+             rst_ni)
+  `LH_ASSERT(QueueSlotFreeOnStart, start_o |-> slot_free, clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, {rec_hdr_o, rec_ch_flat}, clk_i,
+                       rst_ni)
+  `LH_ASSERT_KNOWN(RecValidKnown, rec_valid_o, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(LockKnown, {lock_valid_o, lock_sidx_o}, clk_i, rst_ni)
+
+endmodule
