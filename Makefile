@@ -9,10 +9,10 @@ VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 UNITS := front ring sched fft of cstore out
 VARIANTS := c r
 
-unit_dir = $(if $(filter bch,$(1)),rtl/cstore/bch,rtl/$(1))
+unit_dirs = $(if $(filter bch,$(1)),rtl/cstore/bch,$(if $(filter cstore,$(1)),rtl/cstore/bch) rtl/$(1))
 unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) \
-               $(wildcard $(call unit_dir,$(1))/*_pkg.sv) \
-               $(filter-out %_pkg.sv,$(wildcard $(call unit_dir,$(1))/*.sv))
+               $(foreach d,$(call unit_dirs,$(1)),$(wildcard $(d)/*_pkg.sv)) \
+               $(foreach d,$(call unit_dirs,$(1)),$(filter-out %_pkg.sv,$(wildcard $(d)/*.sv)))
 
 .PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS) bch)
 all: lint test elab

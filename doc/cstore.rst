@@ -3,37 +3,98 @@ Coefficient store
 
 ``lh_cstore`` keeps the 13 coefficient sets behind one arbitrated port. It consists of
 ``lh_cstore_arb`` (port arbiter), ``lh_cstore_mem`` (RAM banks), ``lh_cstore_sets`` (voted set
-state and holds), ``lh_cstore_commit`` (commit sequence with ``lh_cstore_crc``) and a
-four-entry write buffer.
+state and holds), ``lh_cstore_commit`` (commit sequence with ``lh_cstore_crc``),
+``lh_cstore_scrub`` (background walk), the BCH codec (``lh_bch_enc`` and ``lh_bch_dec``), a
+four-entry write buffer and a one-entry write-back register.
 
 Array and port
 --------------
 
 Set ``s`` starts at word ``1032 s``. The classifier set starts at word 12,384 and the store
 needs 12,848 words. ``lh_cstore_mem`` splits them into six ``lh_ram_1p`` banks of 2048 x 64 and
-one of 1024 x 64 by address bits 13:11, which map to SRAM macros in synthesis. A word holds the
-51-bit payload in bits 50:0. The BCH encoder is not built yet. Bits 63:51 are written as zero
-and ignored on read.
+one of 1024 x 64 by address bits 13:11, which map to SRAM macros in synthesis. A word is the
+(64,51) code word of its payload, with the payload in bits 50:0. One encoder sits on the write
+data of the port, so word writes, the commit's CRC word and write-backs are all encoded there.
 
 The arbiter grants one requester per cycle in the order filter, classifier, write buffer,
 commit, scrubber. A waiting scrubber request is granted after 4,095 cycles whatever else
-requests, which meets the 4,096-cycle guarantee. The scrubber input is tied low until the
-scrubber is built. Read requests are masked by the synchronized reset, so nothing is granted in
-reset and a request in the first cycle after reset is granted at once.
+requests, which meets the 4,096-cycle guarantee. The scrubber slot serves a pending write-back
+first and otherwise the next read of the walk. Read requests are masked by the synchronized
+reset, so nothing is granted in reset and a request in the first cycle after reset is granted at
+once.
 
-A read passes these steps, and a tag with its client and set travels with it:
+A read passes these steps, and a tag with its client, set, word and a stale bit travels with
+it:
 
 #. grant, address add and bank enable;
-#. RAM output, bank select into the word register;
-#. decode register, which holds the payload and the error verdict;
-#. ``rd_valid_o`` or ``cls_valid_o``, ``CsRdLatency`` (3) cycles after the grant.
+#. RAM output, bank select and syndromes into the decoder's first register;
+#. Chien search and correction into the decoder's output register;
+#. ``rd_valid_o`` or ``cls_valid_o`` with the corrected payload, ``CsRdLatency`` (3) cycles after
+   the grant.
 
-The macro read takes about 9 ns of the 15.6 ns cycle at the slow corner. The bank select is
-therefore the only logic between the macros and the word register.
+The decoder's first register takes the place of the word register, so the latency stays at 3.
+This puts the syndromes, S1 squared and cubed, and the locator sum behind the macro read, which
+takes about 9 ns of the 15.6 ns cycle at the slow corner. If that path fails timing, the cube
+multiplier is moved into the second cycle, where the Chien search has 6.8 ns of slack.
 
-For now the decode step only passes the payload through, and ``rd_err_o``, ``cor_o`` and
-``unc_o`` stay low. An uncorrectable verdict on any read of a set that is not loading marks it
-degraded, and the testbench checks this path by forcing the verdict.
+The verdict of every read is the same whoever issued it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Verdict
+     - Action
+   * - no error
+     - payload returned
+   * - 1 or 2 bits corrected
+     - corrected payload returned, ``cor_o`` pulses, write-back queued
+   * - 3 bits (uncorrectable)
+     - payload returned as stored, ``unc_o`` pulses, ``rd_err_o`` or ``cls_err_o`` with the
+       data, set degraded unless it is loading, commit fails
+
+Write-back
+----------
+
+A corrected word is queued in the write-back register with its set, word and corrected payload
+if the register is empty. A second correction while it is full is not queued, and the walk finds
+that word again on its next pass. The register is emptied when the scrubber slot writes it, or
+when any other write reaches the same word first (a word write or the commit's CRC word). A read
+of a word with a pending write-back decodes the stored word again and returns the corrected
+payload.
+
+A read that was issued before a write to its own word must not queue its correction, because it
+would then overwrite the newer word. Every write is compared with the three reads in flight, and
+a match sets their stale bit. A stale read returns its data normally and queues nothing. The
+port serves one access per cycle, so a read and the write-back of the same word never share a
+cycle. When a client reads a word in the cycle its write-back requests the port, the read wins
+and corrects the stored word, the write-back follows in the next free slot, and the read is
+stale by then. The word is written back once.
+
+Scrubber
+--------
+
+``lh_cstore_scrub`` walks the live sets in address order, words 0 to the CRC word of each set,
+and then starts again at set 0. It requests the port in every cycle from the first cycle after
+reset, so it uses every idle slot. A walk over the 13 sets of -C is 12,800 reads and takes 12,800
+cycles on an idle port. The 12 sets of -R take 12,336.
+
+The walk runs the set CRC over the decoded payloads of words 0 to 1026 (0 to 462) and compares
+it with the payload of the CRC word. The verdict is a match only if no word of the set was
+uncorrectable. It reaches ``lh_cstore_sets`` one cycle after the CRC word returns:
+
+* a match validates the set if it has not been verified since reset and has seen no begin;
+* a mismatch marks the set degraded;
+* the verdict is dropped if the set is loading or if a begin or commit of the set came after
+  the walk's grant of word 0.
+
+For the last rule each set has a voted ``changed`` bit that begin and commit set and the grant
+of word 0 clears. A bit is exact where a counter of loads could wrap, since a walk can stall for
+4,095 cycles per word while the set is reloaded many times. A per-set ``unverified`` bit is set
+by reset for every live set and cleared by a begin or by the first verdict that is not dropped.
+After reset every set is therefore invalid until the walk has verified it or a commit has
+passed. On an idle port set ``s`` of a channel becomes valid ``1028 (s + 1) + 5`` cycles after
+reset, and the classifier set after 12,805 cycles.
 
 Set state
 ---------
@@ -55,29 +116,81 @@ Commit
 The commit waits for the write buffer to drain, writes CS_CRC into the CRC word, then issues one
 read-back request per cycle for words 0 to 1026 (0 to 462 for the classifier set). The CRC runs
 over the decoded payloads as they return, so a word changed in the array after it was written
-fails the commit. The verdict is registered, and ``load_done_o`` or ``load_fail_o`` pulses in
-the cycle ``status_o`` shows the outcome. The read-back has lower priority than filter reads and
-word writes.
+fails the commit. An uncorrectable word in the read-back fails it too. The verdict is
+registered, and ``load_done_o`` or ``load_fail_o`` pulses in the cycle ``status_o`` shows the
+outcome. The read-back has lower priority than filter reads and word writes.
 
 Verification
 ------------
 
 ``make unit-cstore`` runs ``tb_cstore`` on a -C and a -R instance and a standalone arbiter.
 ``prep.py`` writes two random channel sets and one classifier set with their CRC-32 from
-``zlib.crc32``. A read monitor checks the latency and data of every granted read against a
-shadow copy of the loads. A random phase compares ``status_o`` and every hold reply with a set
-model written from the load protocol.
+``zlib.crc32``, and the code word of every payload from ``galois.BCH(63, 51)`` over x^6+x+1
+(``cs_ref.py``), so array contents are checked against an encoder that shares nothing with the
+RTL. Errors are injected with the RAM model's bit flips. A read monitor checks the latency, data
+and error flag of every granted read against a shadow copy of the loads. A random phase compares
+``status_o`` and every hold reply with a set model written from the load protocol, with the walk
+running.
 
-=============================================================  ================================
-Check                                                          Result
-=============================================================  ================================
-commit of a correct channel set, idle port                     pass, 1,034 cycles
-commit with a wrong CRC, with a word flipped in the array      load_fail, COMMIT_FAIL set
-400 back-to-back random reads                                  all returned after 3 cycles
-filter over classifier, filter over commit read-back           pass
-begin while held, hold and begin in one cycle, load restart    pass
-write buffer full while reads hold the port                    ``wr_ready_o`` low 20 cycles
-scrubber slot under a permanent filter request                 granted after 4,095 cycles
-reset during a commit, read in the first cycle after reset     pass, array contents kept
-20,000 random cycles of holds, releases, begins and commits    matches the model every cycle
-=============================================================  ================================
+The walk is paused by forcing its request flop low in the directed error tests, so that every
+count there is exact. A pending write-back still takes the scrubber slot while it is paused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Check
+     - Result
+   * - commit of a correct channel set, idle port
+     - pass, 1,034 cycles
+   * - commit with a wrong CRC, with a word flipped in the array
+     - load_fail, COMMIT_FAIL set
+   * - 400 back-to-back random reads
+     - all returned after 3 cycles
+   * - filter over classifier, filter over commit read-back
+     - pass
+   * - begin while held, hold and begin in one cycle, load restart
+     - pass
+   * - write buffer full while reads hold the port
+     - ``wr_ready_o`` low 20 cycles
+   * - scrubber slot under a permanent filter request
+     - granted after 4,095 cycles
+   * - reset during a commit, read in the first cycle after reset
+     - pass, array contents kept
+   * - 20,000 random cycles of holds, releases, begins and commits
+     - matches the model every cycle
+   * - every 1- and 2-bit error (2,080) in one word, filter read
+     - corrected, one ``cor_o``, written back
+   * - the same for a classifier read and for a commit read-back
+     - corrected, written back, commit passes
+   * - every 3-bit error (41,664) in one word, filter read
+     - ``rd_err_o``, one ``unc_o``, not written, set degraded
+   * - 24 random 3-bit errors, each followed by a reload
+     - set degraded by each, filter and classifier reads
+   * - 3-bit error in the commit read-back
+     - commit fails
+   * - reads of a word with a pending write-back, the last one in the cycle the write-back
+       requests the port
+     - 4 corrections, one write-back
+   * - word write in the cycle after a correcting read of that word
+     - no write-back
+   * - word write reaching a word with a pending write-back first
+     - write-back dropped
+   * - first walk after reset, idle port
+     - set 0 valid after 1,033 cycles, set 12 after 12,805
+   * - one 2-bit error found by the walk
+     - written back, one ``cor_o``
+   * - every 1- and 2-bit pattern, one per word over sets 0 to 2
+     - all written back within 3 walks
+   * - 3-bit error found by the walk
+     - set degraded
+   * - another valid code word in a set (CRC mismatch only)
+     - set degraded, no ``cor_o`` or ``unc_o``
+   * - reload of set 5 begun and committed inside its own walk
+     - neither degraded nor invalid
+   * - begin in the first cycle after reset, slow load over a walk (twice, the second time
+       with a matching CRC word)
+     - neither valid nor degraded before the commit
+
+We checked that the tests fail when the discard rules, the stale bit or the write-back drop are
+removed from the RTL.

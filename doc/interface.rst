@@ -122,10 +122,16 @@ after ``rst_ni`` rises. We call that edge the end of reset. In the cycles betwee
 The first cycle after the end of reset is an ordinary cycle: an ADC beat is accepted, and an
 APB access phase in that cycle completes with ``pready_o`` high. Reset restores every register
 to its reset value, discards every event in flight, and restarts sequence numbers and the
-sample index at zero. RAM contents are left in place, so a coefficient set stays in the store
-but is invalid after reset until it is loaded again (and, once the scrubber is built, until the
-scrubber has verified its stored CRC). Ring contents written before reset never reach a window
-because triggers are armed only after 512 fresh samples of every channel (see Trigger).
+sample index at zero. RAM contents are left in place. After reset every coefficient set is
+invalid until the scrubber's first walk has verified its stored CRC, or until a commit of that
+set has passed. The walk visits words 0 to the CRC word of sets 0 to 12 (0 to 11 in -R) in
+order, taking every store cycle that no other requester uses. On an idle store, channel set
+``s`` becomes valid ``1,028 (s + 1) + 5`` cycles after the end of reset, and the classifier
+set after 12,805 cycles. A set whose stored CRC does not match is marked degraded and stays
+invalid. The walk's verdict on a set is discarded if the set is loading, or if a begin or
+commit of that set came after the walk read its word 0. Ring contents written before reset
+never reach a window because triggers are armed only after 512 fresh samples of every channel
+(see Trigger).
 
 There is one clock domain and one reset, so no port sees another domain's reset.
 
@@ -771,7 +777,9 @@ read as zero.
      - 0
      - 12:0: set degraded
 
-Counters wrap. A read of a write-only register returns zero without an error. A clear of an
+Counters wrap. CNT_CS_COR counts reads that corrected a word, so a word read twice before its
+write-back counts twice. CNT_CS_UNC counts reads of uncorrectable words, including every walk
+that reads one. A read of a write-only register returns zero without an error. A clear of an
 IRQ_STATUS bit in the same cycle as a new cause of that bit leaves it set. IRQ_STATUS bit 0 is
 set by event records only. CS_STATUS[7:4] keeps the last loading set when none is loading. The
 error log window, the -R selection registers and the classifier controls are added with the
@@ -781,7 +789,8 @@ Coefficient sets
 ----------------
 
 The store holds 13 sets: one per channel (sets 0 to 11) and the classifier's (set 12). Each
-stored word carries a 51-bit payload. A channel set has 1,028 words:
+stored word carries a 51-bit payload under a (64,51) extended BCH code, which corrects any 1-
+and 2-bit error and detects every 3-bit error. A channel set has 1,028 words:
 
 .. list-table::
    :header-rows: 1
@@ -861,8 +870,15 @@ Where two requests meet on one resource the outcome is fixed as follows.
      - Cancelled if the writer wrote the word since the scrub read it. A window read of the
        word before the write-back decodes the stored word and corrects it itself.
    * - Store scrub write-back
-     - Dropped if an APB write reaches the word first. A read of a word with a pending
-       write-back decodes the stored word again.
+     - A word corrected by any read is queued for write-back in one pending register. The
+       write-back is dropped if a word write or the commit's CRC write reaches the word first.
+       A read of a word with a pending write-back decodes the stored word again and returns the
+       corrected payload. The port serves one access per cycle, so a read and the write-back of
+       one word never share a cycle: when both request the port in the same cycle, the read is
+       served first, returns the corrected payload and counts one correction, and the
+       write-back follows in the next free slot. This holds for a double-bit error too. A
+       correction that finds the pending register full is not queued, and the next walk finds
+       the word again.
 
 Errors
 ------
@@ -886,6 +902,9 @@ Errors
    * - store 3-bit error or set CRC mismatch
      - set degraded until reloaded, logged
      - channel flag degraded
+   * - store 3-bit error in a commit read-back
+     - the commit fails
+     - none
    * - set not valid at pass issue
      - no pass
      - channel flag no coefficients

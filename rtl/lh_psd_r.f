@@ -11,6 +11,7 @@ rtl/prim/lh_ram_2p_model.sv
 rtl/prim/lh_ram_2p.sv
 rtl/fft/lh_fft_arith_pkg.sv
 rtl/of/lh_of_pkg.sv
+rtl/cstore/bch/lh_bch_pkg.sv
 rtl/front/lh_front.sv
 rtl/front/lh_front_bus.sv
 rtl/front/lh_front_coinc.sv
@@ -46,11 +47,15 @@ rtl/of/lh_of_peak.sv
 rtl/of/lh_of_product.sv
 rtl/of/lh_of_refine.sv
 rtl/of/lh_of_result.sv
+rtl/cstore/bch/lh_bch_dec.sv
+rtl/cstore/bch/lh_bch_enc.sv
+rtl/cstore/bch/lh_gf64_mul.sv
 rtl/cstore/lh_cstore.sv
 rtl/cstore/lh_cstore_arb.sv
 rtl/cstore/lh_cstore_commit.sv
 rtl/cstore/lh_cstore_crc.sv
 rtl/cstore/lh_cstore_mem.sv
+rtl/cstore/lh_cstore_scrub.sv
 rtl/cstore/lh_cstore_sets.sv
 rtl/out/lh_out.sv
 rtl/out/lh_out_axis.sv

@@ -1,4 +1,4 @@
-// Coefficient store: arbitrated single port, read pipeline, load protocol and set state.
+// Coefficient store: arbitrated single port, BCH read pipeline, scrubber, loads and set state.
 `include "lh_assert.svh"
 
 module lh_cstore
@@ -40,6 +40,7 @@ module lh_cstore
 
   localparam int unsigned WrBufDepth = 4;
   localparam int unsigned WrBufCountW = $clog2(WrBufDepth + 1);
+  localparam int unsigned LiveSets = (Variant == VariantR) ? ClassSet : NumSets;
 
   // requesters, highest priority first
   typedef enum logic [2:0] {
@@ -62,6 +63,8 @@ module lh_cstore
     logic valid;
     client_e client;
     logic [SetIdW-1:0] set;
+    logic [SetWordW-1:0] word;
+    logic stale;  // word written since the read was issued
   } read_tag_t;
 
   typedef struct packed {
@@ -96,6 +99,23 @@ module lh_cstore
   logic commit_done_q;
   logic commit_ok_q;
 
+  // scrubber and write-back
+  logic scrub_req;
+  logic scrub_gnt;
+  logic [SetIdW-1:0] scrub_set;
+  logic [SetWordW-1:0] scrub_word;
+  logic scrub_start;
+  logic scrub_verdict;
+  logic [SetIdW-1:0] scrub_verdict_set;
+  logic scrub_match;
+  logic wback_gnt;
+  logic wback_valid_q;
+  logic [SetIdW-1:0] wback_set_q;
+  logic [SetWordW-1:0] wback_word_q;
+  logic [PayloadW-1:0] wback_payload_q;
+  logic wback_load;
+  logic wback_cancel;
+
   // port
   logic [NumReq-1:0] req;
   logic [NumReq-1:0] gnt;
@@ -104,7 +124,9 @@ module lh_cstore
   logic [SetIdW-1:0] mem_set;
   logic [SetWordW-1:0] mem_word;
   logic [CsAddrW-1:0] mem_addr;
+  logic [PayloadW-1:0] mem_wpayload;
   logic [CsCodeW-1:0] mem_wdata;
+  logic mem_write;
   logic [CsCodeW-1:0] mem_rdata;
   read_tag_t tag_issue;
 
@@ -112,13 +134,15 @@ module lh_cstore
   read_tag_t tag_ram_q;
   read_tag_t tag_word_q;
   read_tag_t tag_dec_q;
-  logic [CsCodeW-1:0] word_q;
+  logic dec_valid;
+  logic write_hits_ram;
+  logic write_hits_word;
+  logic write_hits_dec;
   logic [PayloadW-1:0] dec_payload;
-  logic dec_cor;
+  lh_bch_pkg::corrected_t dec_corrected;
   logic dec_unc;
-  logic [PayloadW-1:0] payload_q;
-  logic cor_q;
-  logic unc_q;
+  logic cor;
+  logic unc;
 
   // WRITE BUFFER
   assign wbuf_in.set = loading_set;
@@ -163,8 +187,13 @@ module lh_cstore
       .commit_done_i(commit_done),
       .commit_ok_i(commit_ok),
       .commit_busy_d_i(commit_busy_d),
-      .degrade_i(unc_q && tag_dec_q.valid),
+      .degrade_i(unc),
       .degrade_set_i(tag_dec_q.set),
+      .scrub_start_i(scrub_start),
+      .scrub_start_set_i(scrub_set),
+      .scrub_verdict_i(scrub_verdict),
+      .scrub_verdict_set_i(scrub_verdict_set),
+      .scrub_match_i(scrub_match),
       .loading_set_o(loading_set),
       .status_o(status_o),
       .mismatch_o(sets_mismatch)
@@ -185,7 +214,8 @@ module lh_cstore
       .wdata_o(commit_wdata),
       .gnt_i(gnt[ReqCommit]),
       .rvalid_i(tag_dec_q.valid && tag_dec_q.client == ClientCommit),
-      .rdata_i(payload_q),
+      .rdata_i(dec_payload),
+      .runc_i(dec_unc),
       .busy_d_o(commit_busy_d),
       .done_o(commit_done),
       .ok_o(commit_ok)
@@ -213,7 +243,7 @@ module lh_cstore
     req[ReqClass] = cls_req_i && rst_ni;
     req[ReqWrite] = wbuf_valid;
     req[ReqCommit] = commit_req;
-    req[ReqScrub] = 1'b0;
+    req[ReqScrub] = scrub_req || wback_valid_q;
   end
 
   lh_cstore_arb #(
@@ -229,12 +259,35 @@ module lh_cstore
   assign cls_gnt_o = gnt[ReqClass];
   assign wbuf_pop  = gnt[ReqWrite];
 
+  // SCRUBBER
+  // The scrubber slot serves a pending write-back first.
+  assign wback_gnt = gnt[ReqScrub] && wback_valid_q;
+  assign scrub_gnt = gnt[ReqScrub] && !wback_valid_q;
+
+  lh_cstore_scrub #(
+      .LiveSets(LiveSets)
+  ) u_scrub (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_o(scrub_req),
+      .set_o(scrub_set),
+      .word_o(scrub_word),
+      .gnt_i(scrub_gnt),
+      .rvalid_i(tag_dec_q.valid && tag_dec_q.client == ClientScrub),
+      .rdata_i(dec_payload),
+      .runc_i(dec_unc),
+      .start_o(scrub_start),
+      .verdict_o(scrub_verdict),
+      .verdict_set_o(scrub_verdict_set),
+      .match_o(scrub_match)
+  );
+
   // PORT MUX
   always_comb begin
     mem_we = 1'b0;
     mem_set = rd_addr_i.set;
     mem_word = rd_addr_i.word;
-    mem_wdata = CsCodeW'(commit_wdata);
+    mem_wpayload = commit_wdata;
     tag_issue = '0;
     tag_issue.valid = 1'b1;
     tag_issue.client = ClientFilter;
@@ -246,7 +299,7 @@ module lh_cstore
       mem_we = 1'b1;
       mem_set = wbuf_out.set;
       mem_word = wbuf_out.word;
-      mem_wdata = CsCodeW'(wbuf_out.payload);
+      mem_wpayload = wbuf_out.payload;
       tag_issue.valid = 1'b0;
     end else if (gnt[ReqCommit]) begin
       mem_we = commit_we;
@@ -254,15 +307,32 @@ module lh_cstore
       mem_word = commit_word;
       tag_issue.client = ClientCommit;
       tag_issue.valid = !commit_we;
+    end else if (wback_gnt) begin
+      mem_we = 1'b1;
+      mem_set = wback_set_q;
+      mem_word = wback_word_q;
+      mem_wpayload = wback_payload_q;
+      tag_issue.valid = 1'b0;
+    end else if (scrub_gnt) begin
+      mem_set = scrub_set;
+      mem_word = scrub_word;
+      tag_issue.client = ClientScrub;
     end
-    tag_issue.set = mem_set;
+    tag_issue.set  = mem_set;
+    tag_issue.word = mem_word;
     if (!mem_req) begin
       tag_issue.valid = 1'b0;
     end
   end
 
-  assign mem_req  = (gnt != '0);
-  assign mem_addr = cs_base(mem_set) + CsAddrW'(mem_word);
+  assign mem_req   = (gnt != '0);
+  assign mem_addr  = cs_base(mem_set) + CsAddrW'(mem_word);
+  assign mem_write = mem_req && mem_we;
+
+  lh_bch_enc u_enc (
+      .data_i(mem_wpayload),
+      .code_o(mem_wdata)
+  );
 
   lh_cstore_mem u_mem (
       .clk_i  (clk_i),
@@ -275,50 +345,80 @@ module lh_cstore
   );
 
   // READ PIPELINE
-  // Check bits are not generated yet, and the decode stage passes the payload through.
-  assign dec_payload = word_q[PayloadW-1:0];
-  assign dec_cor = 1'b0;
-  assign dec_unc = 1'b0;
+  // The decoder takes the macro output directly, so its first stage stands in for the word
+  // register and the read latency stays at CsRdLatency.
+  lh_bch_dec u_dec (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(tag_ram_q.valid),
+      .code_i(mem_rdata),
+      .valid_o(dec_valid),
+      .data_o(dec_payload),
+      .corrected_o(dec_corrected),
+      .unc_o(dec_unc)
+  );
+
+  assign write_hits_ram = mem_write && tag_ram_q.valid && (tag_ram_q.set == mem_set) &&
+      (tag_ram_q.word == mem_word);
+  assign write_hits_word = mem_write && tag_word_q.valid && (tag_word_q.set == mem_set) &&
+      (tag_word_q.word == mem_word);
+  assign write_hits_dec = mem_write && tag_dec_q.valid && (tag_dec_q.set == mem_set) &&
+      (tag_dec_q.word == mem_word);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_ram_q <= '0;
+      tag_ram_q  <= '0;
       tag_word_q <= '0;
-      tag_dec_q <= '0;
-      cor_q <= 1'b0;
-      unc_q <= 1'b0;
+      tag_dec_q  <= '0;
     end else begin
       tag_ram_q <= tag_issue;
       tag_word_q <= tag_ram_q;
+      tag_word_q.stale <= tag_ram_q.stale || write_hits_ram;
       tag_dec_q <= tag_word_q;
-      cor_q <= tag_word_q.valid && dec_cor;
-      unc_q <= tag_word_q.valid && dec_unc;
+      tag_dec_q.stale <= tag_word_q.stale || write_hits_word;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tag_ram_q.valid) begin
-      word_q <= mem_rdata;
-    end
-    if (tag_word_q.valid) begin
-      payload_q <= dec_payload;
+  assign cor = tag_dec_q.valid && (dec_corrected != '0);
+  assign unc = tag_dec_q.valid && dec_unc;
+
+  // WRITE-BACK
+  // A corrected word is queued only if nothing wrote it since its read was issued, because the
+  // corrected payload would otherwise overwrite newer data. A second correction finds the
+  // register busy and is left to the next walk.
+  assign wback_load = cor && !tag_dec_q.stale && !wback_valid_q && !write_hits_dec;
+  assign wback_cancel = mem_write && !wback_gnt && (mem_set == wback_set_q) &&
+      (mem_word == wback_word_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wback_valid_q <= 1'b0;
+      wback_set_q <= '0;
+      wback_word_q <= '0;
+      wback_payload_q <= '0;
+    end else if (wback_load) begin
+      wback_valid_q <= 1'b1;
+      wback_set_q <= tag_dec_q.set;
+      wback_word_q <= tag_dec_q.word;
+      wback_payload_q <= dec_payload;
+    end else if (wback_gnt || wback_cancel) begin
+      wback_valid_q <= 1'b0;
     end
   end
 
   // RESPONSES
   assign rd_valid_o = tag_dec_q.valid && (tag_dec_q.client == ClientFilter);
-  assign rd_data_o = payload_q;
-  assign rd_err_o = rd_valid_o && unc_q;
+  assign rd_data_o = dec_payload;
+  assign rd_err_o = rd_valid_o && dec_unc;
   assign cls_valid_o = tag_dec_q.valid && (tag_dec_q.client == ClientClass);
-  assign cls_data_o = payload_q;
-  assign cls_err_o = cls_valid_o && unc_q;
-  assign cor_o = cor_q;
-  assign unc_o = unc_q;
+  assign cls_data_o = dec_payload;
+  assign cls_err_o = cls_valid_o && dec_unc;
+  assign cor_o = cor;
+  assign unc_o = unc;
 
-  // Check bits are not read until the decoder is built, and the set state mismatch has no
-  // counter port at the top.
+  // The set state mismatch has no counter port at the top.
   logic unused_signals;
-  assign unused_signals = sets_mismatch ^ ^wbuf_count ^ ^word_q[CsCodeW-1:PayloadW];
+  assign unused_signals = sets_mismatch ^ ^wbuf_count;
 
   // ASSERTIONS
   `LH_ASSERT(ReqAddrStable, (rd_req_i && !rd_gnt_o) |=> (rd_req_i && $stable(rd_addr_i)), clk_i,
@@ -340,5 +440,7 @@ module lh_cstore
   `LH_ASSERT(BeginNotDuringCommit, begin_cmd |-> !status_o.commit_busy, clk_i, rst_ni)
   `LH_ASSERT(ReadDataLatency, rd_gnt_o |-> ##CsRdLatency rd_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(GrantKnown, gnt, clk_i, rst_ni)
+  `LH_ASSERT(DecoderInStep, dec_valid == tag_dec_q.valid, clk_i, rst_ni)
+  `LH_ASSERT(WriteBackOfLiveSet, wback_valid_q |-> (wback_set_q < SetIdW'(LiveSets)), clk_i, rst_ni)
 
 endmodule

@@ -18,6 +18,7 @@ module lh_cstore_commit
     input  logic                gnt_i,
     input  logic                rvalid_i,
     input  logic [PayloadW-1:0] rdata_i,
+    input  logic                runc_i,
     output logic                busy_d_o,
     output logic                done_o,
     output logic                ok_o
@@ -42,6 +43,7 @@ module lh_cstore_commit
   logic [SetWordW-1:0] last_word;
   logic [31:0] crc_q;
   logic [31:0] crc_next;
+  logic unc_seen_q;
 
   assign crc_word  = set_crc_word(set_q);
   assign last_word = crc_word - 1'b1;
@@ -81,6 +83,7 @@ module lh_cstore_commit
       issue_q <= '0;
       resp_q <= '0;
       crc_q <= '1;
+      unc_seen_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (state_q == CommitIdle && start_i) begin
@@ -89,13 +92,15 @@ module lh_cstore_commit
         issue_q <= '0;
         resp_q <= '0;
         crc_q <= '1;
+        unc_seen_q <= 1'b0;
       end
       if (state_q == CommitRead && gnt_i) begin
         issue_q <= issue_q + 1'b1;
       end
       if (rvalid_i) begin
         resp_q <= resp_q + 1'b1;
-        crc_q  <= crc_next;
+        crc_q <= crc_next;
+        unc_seen_q <= unc_seen_q || runc_i;
       end
     end
   end
@@ -103,7 +108,7 @@ module lh_cstore_commit
   // OUTCOME
   assign busy_d_o = (state_d != CommitIdle);
   assign done_o = (state_q == CommitCheck);
-  assign ok_o = (~crc_q == expected_q);
+  assign ok_o = (~crc_q == expected_q) && !unc_seen_q;
 
   // ASSERTIONS
   `LH_ASSERT(StartWhenIdle, start_i |-> (state_q == CommitIdle), clk_i, rst_ni)

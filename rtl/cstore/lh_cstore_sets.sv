@@ -21,6 +21,11 @@ module lh_cstore_sets
     input  logic                       commit_busy_d_i,
     input  logic                       degrade_i,
     input  logic          [SetIdW-1:0] degrade_set_i,
+    input  logic                       scrub_start_i,
+    input  logic          [SetIdW-1:0] scrub_start_set_i,
+    input  logic                       scrub_verdict_i,
+    input  logic          [SetIdW-1:0] scrub_verdict_set_i,
+    input  logic                       scrub_match_i,
     output logic          [SetIdW-1:0] loading_set_o,
     output lh_cs_status_t              status_o,
     output logic                       mismatch_o
@@ -28,7 +33,7 @@ module lh_cstore_sets
 
   localparam int unsigned HoldW = 3;  // passes of one channel in flight, at most 2^PassIdW
   localparam int unsigned LiveSets = (Variant == VariantR) ? ClassSet : NumSets;
-  localparam int unsigned NumTmr = 7;
+  localparam int unsigned NumTmr = 9;
   localparam logic [NumSets-1:0] LiveMask = (Variant == VariantR) ? NumSets'({ClassSet{1'b1}}) : '1;
 
   logic [NumSets-1:0] valid_q;
@@ -41,6 +46,11 @@ module lh_cstore_sets
   logic [NumSets*HoldW-1:0] holds_d;
   logic [SetIdW-1:0] loading_set_q;
   logic [SetIdW-1:0] loading_set_d;
+  logic [NumSets-1:0] unverified_q;
+  logic [NumSets-1:0] unverified_d;
+  logic [NumSets-1:0] changed_q;
+  logic [NumSets-1:0] changed_d;
+  logic scrub_discard;
   logic commit_fail_q;
   logic commit_fail_d;
   logic hold_ok;
@@ -68,6 +78,8 @@ module lh_cstore_sets
     holds_d = holds_q;
     loading_set_d = loading_set_q;
     commit_fail_d = commit_fail_q;
+    unverified_d = unverified_q;
+    changed_d = changed_q;
 
     for (int s = 0; s < NumSets; s++) begin
       logic [HoldW-1:0] count;
@@ -85,9 +97,24 @@ module lh_cstore_sets
       degraded_d[degrade_set_i] = 1'b1;
     end
 
+    // scrub verdict
+    if (scrub_start_i) begin
+      changed_d[scrub_start_set_i] = 1'b0;
+    end
+    if (scrub_verdict_i && !scrub_discard) begin
+      if (scrub_match_i && unverified_q[scrub_verdict_set_i]) begin
+        valid_d[scrub_verdict_set_i] = 1'b1;
+      end
+      if (!scrub_match_i) begin
+        degraded_d[scrub_verdict_set_i] = 1'b1;
+      end
+      unverified_d[scrub_verdict_set_i] = 1'b0;
+    end
+
     if (commit_done_i) begin
       valid_d[loading_set_q] = commit_ok_i;
       loading_d[loading_set_q] = 1'b0;
+      changed_d[loading_set_q] = 1'b1;
       commit_fail_d = !commit_ok_i;
     end
 
@@ -95,10 +122,15 @@ module lh_cstore_sets
       valid_d[begin_set_i] = 1'b0;
       loading_d[begin_set_i] = 1'b1;
       degraded_d[begin_set_i] = 1'b0;
+      unverified_d[begin_set_i] = 1'b0;
+      changed_d[begin_set_i] = 1'b1;
       loading_set_d = begin_set_i;
       commit_fail_d = 1'b0;
     end
   end
+
+  // A verdict counts only if no begin or commit of its set came after the walk's first word.
+  assign scrub_discard   = changed_q[scrub_verdict_set_i] || loading_q[scrub_verdict_set_i];
 
   assign begin_pending_d = (loading_d != '0) && (hold_count(holds_d, loading_set_d) != '0);
 
@@ -170,6 +202,29 @@ module lh_cstore_sets
   );
 
   lh_tmr_reg #(
+      .Width(NumSets),
+      .ResetValue(LiveMask)
+  ) u_unverified (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .wdata_i(unverified_d),
+      .q_o(unverified_q),
+      .mismatch_o(tmr_mismatch[7])
+  );
+
+  lh_tmr_reg #(
+      .Width(NumSets)
+  ) u_changed (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .wdata_i(changed_d),
+      .q_o(changed_q),
+      .mismatch_o(tmr_mismatch[8])
+  );
+
+  lh_tmr_reg #(
       .Width(2)
   ) u_hold_result (
       .clk_i(clk_i),
@@ -214,6 +269,8 @@ module lh_cstore_sets
              clk_i, rst_ni)
   `LH_ASSERT(CommitOfLoadingSet, commit_done_i |-> loading_q[loading_set_q], clk_i, rst_ni)
   `LH_ASSERT(ReleaseOfHeldSet, release_i |-> (hold_count(holds_q, release_set_i) != '0), clk_i,
+             rst_ni)
+  `LH_ASSERT(ScrubOfLiveSet, scrub_verdict_i |-> (scrub_verdict_set_i < SetIdW'(LiveSets)), clk_i,
              rst_ni)
   `LH_ASSERT(HoldCountRange, hold_ok |-> (hold_count(holds_q, hold_set_i) != '1), clk_i, rst_ni)
 

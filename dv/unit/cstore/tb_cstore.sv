@@ -170,6 +170,12 @@ module tb_cstore;
   logic [PayloadW-1:0] set_b[ChPayloadWords];
   logic [PayloadW-1:0] set_cls[ClassPayloadWords];
   logic [31:0] crc_ref[3];
+  logic [CsCodeW-1:0] code_a[ChPayloadWords];
+  logic [CsCodeW-1:0] code_b[ChPayloadWords];
+  logic [CsCodeW-1:0] code_cls[ClassPayloadWords];
+  logic [CsCodeW-1:0] code_crc[3];
+  logic [CsCodeW-1:0] code_buf[6];
+  logic [CsCodeW-1:0] changed_mask[1];
 
   // expected content of the store, by set and word
   logic [PayloadW-1:0] shadow[NumSets][ChSetWords];
@@ -186,8 +192,11 @@ module tb_cstore;
   pending_t rd_pending[$];
   pending_t cls_pending[$];
   int rd_returned = 0;
+  int rd_err_count = 0;
   int cls_returned = 0;
   bit expect_err = 1'b0;
+  bit rd_pending_unknown = 1'b0;
+  bit cls_pending_unknown = 1'b0;
 
   always @(posedge clk) begin
     pending_t p;
@@ -206,6 +215,7 @@ module tb_cstore;
             check(rd_data == p.data, $sformatf(
                   "filter read data %013x, expected %013x", rd_data, p.data));
           check(rd_err == expect_err, "filter read error flag");
+          if (rd_err) rd_err_count++;
           rd_returned++;
         end
       end
@@ -216,18 +226,19 @@ module tb_cstore;
           p = cls_pending.pop_front();
           check(cycle == p.cycle + CsRdLatency, "classifier read latency");
           if (p.known) check(cls_data == p.data, "classifier read data");
+          check(cls_err == expect_err, "classifier read error flag");
           cls_returned++;
         end
       end
       if (rd_req && rd_gnt) begin
         p.cycle = cycle;
-        p.known = (rd_addr.word < ChSetWords);
+        p.known = (rd_addr.word < ChSetWords) && !rd_pending_unknown;
         p.data  = shadow[rd_addr.set][rd_addr.word];
         rd_pending.push_back(p);
       end
       if (cls_req && cls_gnt) begin
         p.cycle = cycle;
-        p.known = 1'b1;
+        p.known = !cls_pending_unknown;
         p.data  = shadow[cls_addr.set][cls_addr.word];
         cls_pending.push_back(p);
       end
@@ -240,6 +251,7 @@ module tb_cstore;
   int done_count = 0;
   int fail_count = 0;
   int unc_count = 0;
+  int cor_count = 0;
 
   bit clocked_in_reset = 1'b0;
 
@@ -256,6 +268,8 @@ module tb_cstore;
       if (load_done) done_count++;
       if (load_fail) fail_count++;
       if (unc) unc_count++;
+      if (cor) cor_count++;
+      check(!(cor && unc), "cor_o and unc_o in one cycle");
     end
   end
 
@@ -399,6 +413,504 @@ module tb_cstore;
     endcase
   endtask
 
+  task automatic flip_mask(input int set, input int word, input logic [CsCodeW-1:0] mask);
+    for (int b = 0; b < CsCodeW; b++) begin
+      if (mask[b]) flip(set, word, b);
+    end
+  endtask
+
+  // The walk is paused by forcing its request flop low, so that directed error tests see only
+  // their own reads. A pending write-back still gets the scrubber slot.
+  task automatic scrub_pause(input bit pause);
+    if (pause) force u_dut.u_scrub.req_q = 1'b0;
+    else release u_dut.u_scrub.req_q;
+  endtask
+
+  // STORE WRITES OF ONE WORD
+  int write_watch = -1;
+  int writes_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_mem.req_i && u_dut.u_mem.we_i && int'(u_dut.u_mem.addr_i) == write_watch)
+      writes_seen++;
+  end
+
+  task automatic watch_writes(input int set, input int word);
+    write_watch = set * ChSetStride + word;
+    writes_seen = 0;
+  endtask
+
+  task automatic filter_read(input int set, input int word);
+    tick();
+    rd_req = 1'b1;
+    rd_addr.set = SetIdW'(set);
+    rd_addr.word = SetWordW'(word);
+    settle();
+    while (!rd_gnt) begin
+      tick();
+      settle();
+    end
+    tick();
+    rd_req = 1'b0;
+  endtask
+
+  task automatic classifier_read(input int set, input int word);
+    tick();
+    cls_req = 1'b1;
+    cls_addr.set = SetIdW'(set);
+    cls_addr.word = SetWordW'(word);
+    settle();
+    while (!cls_gnt) begin
+      tick();
+      settle();
+    end
+    tick();
+    cls_req = 1'b0;
+  endtask
+
+  task automatic reload(input int set, input logic [31:0] crc, output bit ok);
+    int cycles;
+    send_cmd(CsOpBegin, SetIdW'(set), '0);
+    send_cmd(CsOpCommit, SetIdW'(set), crc);
+    wait_commit(ok, cycles);
+  endtask
+
+  function automatic logic [CsCodeW-1:0] code_a_or_crc(input int word);
+    return (word == WordChCrc) ? code_crc[0] : code_a[word];
+  endfunction
+
+  // every pattern of one or two flipped bits in one word, read by the filter or the classifier
+  task automatic run_correct_read(input bit classifier, input int set, input int word,
+                                  input logic [CsCodeW-1:0] code);
+    int patterns = 0;
+    for (int i = 0; i < CsCodeW; i++) begin
+      for (int j = i; j < CsCodeW; j++) begin
+        int cor_before = cor_count;
+        int unc_before = unc_count;
+        flip(set, word, i);
+        if (j != i) flip(set, word, j);
+        if (classifier) classifier_read(set, word);
+        else filter_read(set, word);
+        repeat (6) tick();
+        check(cor_count == cor_before + 1 && unc_count == unc_before, $sformatf(
+              "bits %0d %0d of set %0d word %0d: %0d corrections, %0d uncorrectable",
+              i,
+              j,
+              set,
+              word,
+              cor_count - cor_before,
+              unc_count - unc_before
+              ));
+        check(peek(set, word) == code, $sformatf(
+              "bits %0d %0d of set %0d word %0d not written back", i, j, set, word));
+        patterns++;
+      end
+    end
+    check(patterns == 2080, "single and double patterns");
+  endtask
+
+  // every pattern of one or two flipped bits in one word, read back by a commit
+  task automatic run_correct_commit();
+    int patterns = 0;
+    bit ok;
+    for (int i = 0; i < CsCodeW; i++) begin
+      for (int j = i; j < CsCodeW; j++) begin
+        int cor_before = cor_count;
+        flip(5, 1000, i);
+        if (j != i) flip(5, 1000, j);
+        reload(5, crc_ref[1], ok);
+        repeat (6) tick();
+        check(ok && cor_count == cor_before + 1, $sformatf(
+              "bits %0d %0d: commit ok %0b, %0d corrections", i, j, ok, cor_count - cor_before));
+        check(peek(5, 1000) == code_b[1000], $sformatf(
+              "bits %0d %0d not written back after the commit", i, j));
+        patterns++;
+      end
+    end
+    check(patterns == 2080, "commit patterns");
+  endtask
+
+  // every pattern of three flipped bits, read by the filter
+  task automatic run_triple_checks();
+    int patterns = 0;
+    bit ok;
+    int unc_before;
+    int err_before;
+    expect_err = 1'b1;
+    rd_pending_unknown = 1'b1;
+    for (int i = 0; i < CsCodeW; i++) begin
+      for (int j = i + 1; j < CsCodeW; j++) begin
+        for (int k = j + 1; k < CsCodeW; k++) begin
+          unc_before = unc_count;
+          err_before = rd_err_count;
+          flip(3, 300, i);
+          flip(3, 300, j);
+          flip(3, 300, k);
+          filter_read(3, 300);
+          repeat (3) tick();
+          check(unc_count == unc_before + 1 && rd_err_count == err_before + 1, $sformatf(
+                "bits %0d %0d %0d not detected", i, j, k));
+          check(peek(3, 300) == (code_a[300] ^ (64'd1 << i) ^ (64'd1 << j) ^ (64'd1 << k)),
+                $sformatf("bits %0d %0d %0d: uncorrectable word written", i, j, k));
+          flip(3, 300, i);
+          flip(3, 300, j);
+          flip(3, 300, k);
+          if (patterns == 0) begin
+            settle();
+            check(status.degraded[3] && status.valid[3], "first triple did not degrade set 3");
+          end
+          patterns++;
+        end
+      end
+    end
+    expect_err = 1'b0;
+    rd_pending_unknown = 1'b0;
+    check(patterns == 41664, "triple patterns");
+    reload(3, crc_ref[0], ok);
+    check(ok && !status.degraded[3], "reload after the triple sweep");
+
+    // degrade of the set, one triple at a time, by filter and classifier reads
+    for (int n = 0; n < 24; n++) begin
+      int word;
+      int bits[3];
+      bit classifier;
+      classifier = (n % 4 == 3);
+      word = $urandom_range(1, classifier ? ClassPayloadWords - 1 : ChPayloadWords - 1);
+      bits[0] = $urandom_range(0, 21);
+      bits[1] = $urandom_range(22, 42);
+      bits[2] = $urandom_range(43, 63);
+      foreach (bits[b]) flip(classifier ? 12 : 3, word, bits[b]);
+      expect_err = 1'b1;
+      rd_pending_unknown = 1'b1;
+      if (classifier) begin
+        cls_pending_unknown = 1'b1;
+        classifier_read(12, word);
+      end else begin
+        filter_read(3, word);
+      end
+      repeat (3) tick();
+      expect_err = 1'b0;
+      rd_pending_unknown = 1'b0;
+      cls_pending_unknown = 1'b0;
+      settle();
+      check(status.degraded[classifier?12 : 3], $sformatf(
+            "triple %0d %0d %0d in word %0d did not degrade", bits[0], bits[1], bits[2], word));
+      foreach (bits[b]) flip(classifier ? 12 : 3, word, bits[b]);
+      reload(classifier ? 12 : 3, crc_ref[classifier?2 : 0], ok);
+      check(ok && !status.degraded[classifier?12 : 3], "reload after a degrade");
+    end
+  endtask
+
+  // write-back races, with the walk paused unless noted
+  task automatic run_race_checks();
+    int cor_before;
+    bit ok;
+    int waits;
+    logic [PayloadW-1:0] fresh[4];
+    logic [CsCodeW-1:0] code_fresh[4];
+    $readmemh("fresh.hex", fresh);
+    $readmemh("code_fresh.hex", code_fresh);
+
+    // Reads of a word with a pending write-back decode the stored word again. The last one is
+    // issued in the cycle the write-back would have taken, so the write-back follows it and the
+    // reads in flight queue nothing further.
+    flip(3, 600, 7);
+    flip(3, 600, 33);
+    watch_writes(3, 600);
+    cor_before = cor_count;
+    filter_read(3, 600);
+    rd_req = 1'b1;
+    rd_addr.word = 11'd601;
+    repeat (6) tick();
+    rd_addr.word = 11'd600;
+    repeat (3) tick();
+    rd_req = 1'b0;
+    repeat (8) tick();
+    check(cor_count == cor_before + 4, $sformatf(
+          "%0d corrections of a word read again before its write-back, expected 4",
+          cor_count - cor_before
+          ));
+    check(writes_seen == 1, $sformatf("%0d write-backs of one word, expected 1", writes_seen));
+    check(peek(3, 600) == code_a[600], "racing write-back lost");
+    cor_before = cor_count;
+    filter_read(3, 600);
+    repeat (4) tick();
+    check(cor_count == cor_before, "word still corrected after its write-back");
+
+    // a word write in the cycle after a correcting read of that word: no write-back
+    send_cmd(CsOpBegin, 4'd5, '0);
+    flip(5, 60, 3);
+    watch_writes(5, 60);
+    cor_before = cor_count;
+    shadow[5][60] = payload_b[60];
+    tick();
+    rd_req = 1'b1;
+    rd_addr.set = 4'd5;
+    rd_addr.word = 11'd60;
+    wr_valid = 1'b1;
+    wr.word = 11'd60;
+    wr.payload = fresh[1];
+    settle();
+    check(rd_gnt && wr_ready, "read and word write not taken together");
+    tick();
+    rd_req   = 1'b0;
+    wr_valid = 1'b0;
+    repeat (8) tick();
+    check(cor_count == cor_before + 1, "read before a word write not corrected");
+    check(writes_seen == 1 && peek(5, 60) == code_fresh[1],
+          "write-back of a read overtaken by a word write");
+
+    // A word write reaches a word with a pending write-back first and drops it. The walk runs
+    // here, because a dropped write-back must leave the scrubber slot requested.
+    scrub_pause(1'b0);
+    flip(5, 40, 20);
+    watch_writes(5, 40);
+    cor_before = cor_count;
+    filter_read(5, 40);
+    rd_req = 1'b1;
+    rd_addr.word = 11'd41;
+    repeat (4) tick();
+    settle();
+    check(u_dut.wback_valid_q, "write-back not pending while the filter reads");
+    write_word(11'd40, fresh[0], waits);
+    repeat (2) tick();
+    rd_req = 1'b0;
+    repeat (8) tick();
+    scrub_pause(1'b1);
+    check(cor_count >= cor_before + 1, "word with a pending write-back not corrected");
+    check(writes_seen == 1 && peek(5, 40) == code_fresh[0], $sformatf(
+          "pending write-back not dropped by a word write: %0d writes", writes_seen));
+
+    // restore set 5
+    load_set(4'd5, ChPayloadWords, payload_b);
+    send_cmd(CsOpCommit, 4'd5, crc_ref[1]);
+    wait_commit(ok, waits);
+    check(ok, "reload of set 5 after the races");
+  endtask
+
+  // SCRUBBER
+  function automatic int walk_reads();
+    return ClassSet * (WordChCrc + 1) + WordClassCrc + 1;
+  endfunction
+
+  task automatic load_all_sets();
+    bit ok;
+    int cycles;
+    // reset drops the holds and any commit left by the random sequence
+    reset_dut();
+    for (int set = 0; set < NumSets; set++) begin
+      if (set == 12) load_set(SetIdW'(set), ClassPayloadWords, payload_cls);
+      else if (set == 5) load_set(SetIdW'(set), ChPayloadWords, payload_b);
+      else load_set(SetIdW'(set), ChPayloadWords, payload_a);
+      send_cmd(CsOpCommit, SetIdW'(set), crc_ref[(set==12)?2 : ((set==5)?1 : 0)]);
+      wait_commit(ok, cycles);
+      check(ok, $sformatf("load of set %0d before the scrub checks", set));
+    end
+  endtask
+
+  // after reset with an idle port, every set becomes valid at the end of its first walk
+  task automatic run_walk_timing();
+    int valid_at[NumSets];
+    int start;
+    reset_dut();
+    start = cycle;
+    foreach (valid_at[s]) valid_at[s] = -1;
+    while (cycle - start < walk_reads() + 64) begin
+      tick();
+      settle();
+      for (int s = 0; s < NumSets; s++) begin
+        if (status.valid[s] && valid_at[s] < 0) valid_at[s] = cycle - start;
+      end
+      check(status.degraded == '0 && status.loading == '0, "set degraded or loading in the walk");
+    end
+    for (int s = 1; s < NumSets; s++) begin
+      check(valid_at[s] > valid_at[s-1] && valid_at[s-1] > 0, $sformatf(
+            "set %0d valid at %0d, set %0d at %0d", s - 1, valid_at[s-1], s, valid_at[s]));
+    end
+    check(valid_at[12] >= walk_reads() && valid_at[12] <= walk_reads() + 8, $sformatf(
+          "first walk verified the last set after %0d cycles, expected %0d to %0d",
+          valid_at[12],
+          walk_reads(),
+          walk_reads() + 8
+          ));
+    $display("first walk after reset: set 0 valid after %0d cycles, set 12 after %0d", valid_at[0],
+             valid_at[12]);
+  endtask
+
+  task automatic wait_walks(input int walks);
+    repeat (walks * walk_reads() + 32) tick();
+  endtask
+
+  task automatic run_scrub_checks();
+    int cor_before;
+    int unc_before;
+    int patterns;
+    int walks;
+    int wrong;
+    bit ok;
+
+    // one double error, found and written back by the walk
+    cor_before = cor_count;
+    unc_before = unc_count;
+    flip(12, 200, 0);
+    flip(12, 200, 63);
+    wait_walks(1);
+    settle();
+    check(peek(12, 200) == code_cls[200], "walk did not write back a double error");
+    check(cor_count == cor_before + 1 && unc_count == unc_before, $sformatf(
+          "walk over one double error: %0d corrections, %0d uncorrectable",
+          cor_count - cor_before,
+          unc_count - unc_before
+          ));
+    check(status.valid[12] && !status.degraded[12], "set state after a corrected walk");
+
+    // Every single and double pattern, one per word over sets 0 to 2. Corrections that find the
+    // write-back register busy are picked up by a later walk.
+    cor_before = cor_count;
+    unc_before = unc_count;
+    patterns   = 0;
+    for (int i = 0; i < CsCodeW; i++) begin
+      for (int j = i; j < CsCodeW; j++) begin
+        flip(patterns / ChPayloadWords, patterns % ChPayloadWords, i);
+        if (j != i) flip(patterns / ChPayloadWords, patterns % ChPayloadWords, j);
+        patterns++;
+      end
+    end
+    walks = 0;
+    do begin
+      wait_walks(1);
+      walks++;
+      wrong = 0;
+      for (int n = 0; n < patterns; n++) begin
+        if (peek(n / ChPayloadWords, n % ChPayloadWords) != code_a[n%ChPayloadWords]) wrong++;
+      end
+    end while (wrong != 0 && walks < 12);
+    settle();
+    check(wrong == 0, $sformatf(
+          "%0d of %0d words not scrubbed back after %0d walks", wrong, patterns, walks));
+    check(cor_count >= cor_before + patterns && unc_count == unc_before, $sformatf(
+          "scrub of %0d patterns: %0d corrections, %0d uncorrectable",
+          patterns,
+          cor_count - cor_before,
+          unc_count - unc_before
+          ));
+    check(status.valid[2:0] == 3'b111 && status.degraded[2:0] == '0,
+          "sets 0 to 2 after the scrub of every pattern");
+    $display("scrub: %0d patterns written back in %0d walks", patterns, walks);
+
+    // three flipped bits found by the walk degrade the set
+    unc_before = unc_count;
+    flip(4, 77, 5);
+    flip(4, 77, 30);
+    flip(4, 77, 61);
+    wait_walks(1);
+    settle();
+    check(unc_count > unc_before && status.degraded[4] && status.valid[4],
+          "walk over a triple error did not degrade set 4");
+    flip(4, 77, 5);
+    flip(4, 77, 30);
+    flip(4, 77, 61);
+    reload(4, crc_ref[0], ok);
+    check(ok && !status.degraded[4], "reload of set 4");
+
+    // another valid codeword in a set fails its CRC only
+    cor_before = cor_count;
+    unc_before = unc_count;
+    flip_mask(6, 700, changed_mask[0]);
+    wait_walks(1);
+    settle();
+    check(
+        status.degraded[6] && status.valid[6] && cor_count == cor_before && unc_count == unc_before,
+        "walk missed a CRC mismatch in set 6");
+    flip_mask(6, 700, changed_mask[0]);
+    reload(6, crc_ref[0], ok);
+    check(ok && !status.degraded[6], "reload of set 6");
+  endtask
+
+  // A reload of set 5 starts and commits while the walk is inside set 5. Words 10 and 900
+  // change, so the walk sees old and new words and a new CRC word. Its verdict must be dropped.
+  task automatic run_walk_reload_checks();
+    logic [PayloadW-1:0] fresh[4];
+    logic [31:0] crc_modified[1];
+    bit ok;
+    int cycles;
+    int waits;
+    $readmemh("fresh.hex", fresh);
+    $readmemh("crc_modified.hex", crc_modified);
+    // the walk position is probed only to time the stimulus
+    while (!(u_dut.u_scrub.issue_set_q == 4'd5 && u_dut.u_scrub.issue_word_q == 11'd500)) tick();
+    send_cmd(CsOpBegin, 4'd5, '0);
+    write_word(11'd10, fresh[2], waits);
+    write_word(11'd900, fresh[3], waits);
+    send_cmd(CsOpCommit, 4'd5, crc_modified[0]);
+    wait_commit(ok, cycles);
+    check(ok, "commit of the modified set 5");
+    check(u_dut.u_scrub.issue_set_q == 4'd5, "walk left set 5 before the commit, case not reached");
+    for (int t = 0; t < 2 * walk_reads(); t++) begin
+      tick();
+      settle();
+      check(status.valid[5] && !status.degraded[5], $sformatf(
+            "set 5 after a walk that spanned its reload: valid %0b degraded %0b",
+            status.valid[5],
+            status.degraded[5]
+            ));
+      if (!status.valid[5] || status.degraded[5]) break;
+    end
+    load_set(4'd5, ChPayloadWords, payload_b);
+    send_cmd(CsOpCommit, 4'd5, crc_ref[1]);
+    wait_commit(ok, cycles);
+    check(ok, "restore of set 5");
+  endtask
+
+  // A reload of set 3 begins in the first cycle after reset and writes slowly, while the walk
+  // reads old and new words against the old CRC word. Set 3 must be neither validated nor
+  // degraded before its commit. A second slow load of the same contents then gives the walk a
+  // matching CRC word, and the set must still wait for its commit.
+  task automatic run_reset_reload_checks();
+    bit ok;
+    int cycles;
+    int waits;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 0) begin
+        tick();
+        rst_async_n = 1'b0;
+        tick();
+        rst_async_n = 1'b1;
+        cmd_valid = 1'b1;
+        cmd.op = CsOpBegin;
+        cmd.set = 4'd3;
+        while (!rst_n) tick();
+        tick();
+        cmd_valid = 1'b0;
+        cmd = '0;
+      end else begin
+        send_cmd(CsOpBegin, 4'd3, '0);
+      end
+      settle();
+      check(status.loading[3], "begin of set 3 not taken");
+      for (int w = 0; w < ChPayloadWords; w++) begin
+        write_word(SetWordW'(w), payload_b[w], waits);
+        shadow[3][w] = payload_b[w];
+        for (int t = 0; t < 14; t++) begin
+          tick();
+          settle();
+          if (status.valid[3] || status.degraded[3]) break;
+        end
+        if (status.valid[3] || status.degraded[3]) break;
+      end
+      check(!status.valid[3] && !status.degraded[3], $sformatf(
+            "pass %0d: loading set 3 valid %0b degraded %0b before its commit",
+            pass,
+            status.valid[3],
+            status.degraded[3]
+            ));
+      check(status.valid[12] && status.valid[4], "sets verified by the walk during the load");
+      send_cmd(CsOpCommit, 4'd3, crc_ref[1]);
+      wait_commit(ok, cycles);
+      check(ok && status.valid[3] && !status.degraded[3], "commit of set 3 after the slow load");
+    end
+  endtask
+
   // MAIN SEQUENCE
   logic ok;
   bit commit_ok;
@@ -417,6 +929,12 @@ module tb_cstore;
     $readmemh("set_b.hex", set_b);
     $readmemh("set_cls.hex", set_cls);
     $readmemh("crc.hex", crc_ref);
+    $readmemh("code_a.hex", code_a);
+    $readmemh("code_b.hex", code_b);
+    $readmemh("code_cls.hex", code_cls);
+    $readmemh("code_crc.hex", code_crc);
+    $readmemh("code_buf.hex", code_buf);
+    $readmemh("changed_mask.hex", changed_mask);
     payload_a   = new[ChPayloadWords];
     payload_b   = new[ChPayloadWords];
     payload_cls = new[ClassPayloadWords];
@@ -437,6 +955,7 @@ module tb_cstore;
     wr_valid = 1'b0;
     wr = '0;
     arb_req = '0;
+    scrub_pause(1'b1);
     rst_async_n = 1'b0;
     repeat (3) tick();
     rst_async_n = 1'b1;
@@ -465,7 +984,7 @@ module tb_cstore;
     wait_commit(commit_ok, cycles);
     check(commit_ok, "commit of a correct set failed");
     status_expect(4'd3, 1'b1, 1'b0, 1'b0, "after a good commit");
-    check(peek(3, WordChCrc) == CsCodeW'(crc_ref[0]), "CRC word not written by the commit");
+    check(peek(3, WordChCrc) == code_crc[0], "CRC word not written by the commit");
     $display("commit of a channel set: %0d cycles", cycles);
 
     // wrong CRC
@@ -475,13 +994,14 @@ module tb_cstore;
     check(!commit_ok, "commit with a wrong CRC passed");
     status_expect(4'd5, 1'b0, 1'b0, 1'b1, "after a failed commit");
 
-    // a word changed in the array after it was written must be caught by the read-back
+    // A word changed in the array after it was written must be caught by the read-back. It is
+    // replaced by another codeword, so the decoder sees no error.
     load_set(4'd5, ChPayloadWords, payload_b);
-    flip(5, 700, 13);
+    flip_mask(5, 700, changed_mask[0]);
     send_cmd(CsOpCommit, 4'd5, crc_ref[1]);
     wait_commit(commit_ok, cycles);
     check(!commit_ok, "commit passed over a word that differs from what was loaded");
-    flip(5, 700, 13);
+    flip_mask(5, 700, changed_mask[0]);
     send_cmd(CsOpBegin, 4'd5, '0);
     send_cmd(CsOpCommit, 4'd5, crc_ref[1]);
     wait_commit(commit_ok, cycles);
@@ -493,7 +1013,7 @@ module tb_cstore;
     send_cmd(CsOpCommit, 4'd12, crc_ref[2]);
     wait_commit(commit_ok, cycles);
     check(commit_ok, "commit of the classifier set failed");
-    check(peek(12, WordClassCrc) == CsCodeW'(crc_ref[2]), "classifier CRC word");
+    check(peek(12, WordClassCrc) == code_crc[2], "classifier CRC word");
     status_expect(4'd12, 1'b1, 1'b0, 1'b0, "classifier set");
 
     // READ LATENCY, DATA AND PRIORITY
@@ -508,6 +1028,13 @@ module tb_cstore;
     // UNCORRECTABLE WORD
     run_degrade_checks();
 
+    // CORRECTION AND WRITE-BACK
+    run_correct_read(1'b0, 3, 517, code_a[517]);
+    run_correct_read(1'b1, 12, 100, code_cls[100]);
+    run_correct_commit();
+    run_triple_checks();
+    run_race_checks();
+
     // SCRUBBER SLOT
     run_arbiter_checks();
 
@@ -515,7 +1042,15 @@ module tb_cstore;
     run_reset_checks();
 
     // RANDOM HOLDS, BEGINS AND COMMITS AGAINST A SET MODEL
+    scrub_pause(1'b0);
     run_random_checks();
+
+    // SCRUBBER
+    load_all_sets();
+    run_walk_timing();
+    run_scrub_checks();
+    run_walk_reload_checks();
+    run_reset_reload_checks();
 
     $display("tb_cstore: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_cstore: FAIL");
@@ -670,7 +1205,7 @@ module tb_cstore;
           ));
     repeat (8) tick();
     for (int w = 0; w < 6; w++) begin
-      check(peek(7, w) == CsCodeW'(shadow[7][w]), $sformatf("buffered word %0d", w));
+      check(peek(7, w) == code_buf[w], $sformatf("buffered word %0d", w));
     end
   endtask
 
@@ -680,19 +1215,20 @@ module tb_cstore;
     wait_commit(commit_ok, cycles);
     check(!commit_ok, "commit of a partly written set passed");
     unc_before = unc_count;
-    // force the decoder verdict on one filter read of set 3
+    // three flipped bits in one word of set 3, read by the filter
+    flip(3, 9, 2);
+    flip(3, 9, 40);
+    flip(3, 9, 58);
     tick();
     rd_req = 1'b1;
     rd_addr.set = 4'd3;
     rd_addr.word = 11'd9;
+    expect_err = 1'b1;
+    rd_pending_unknown = 1'b1;
     tick();
     rd_req = 1'b0;
-    tick();
-    force u_dut.dec_unc = 1'b1;
-    expect_err = 1'b1;
-    tick();
-    release u_dut.dec_unc;
-    repeat (2) tick();
+    rd_pending_unknown = 1'b0;
+    repeat (3) tick();
     expect_err = 1'b0;
     settle();
     check(unc_count == unc_before + 1, "unc_o not pulsed once");
@@ -702,7 +1238,12 @@ module tb_cstore;
     check(!status.degraded[3], "begin did not clear degraded");
     send_cmd(CsOpCommit, 4'd3, crc_ref[0]);
     wait_commit(commit_ok, cycles);
+    check(!commit_ok, "commit passed over an uncorrectable word");
+    load_set(4'd3, ChPayloadWords, payload_a);
+    send_cmd(CsOpCommit, 4'd3, crc_ref[0]);
+    wait_commit(commit_ok, cycles);
     check(commit_ok && !status.degraded[3], "reload after degrade");
+    check(peek(3, 9) == code_a[9], "reload did not rewrite the damaged word");
   endtask
 
   task automatic run_arbiter_checks();
@@ -746,7 +1287,7 @@ module tb_cstore;
     reset_dut();
     settle();
     check(status == '0, "status after reset");
-    check(peek(3, 100) == CsCodeW'(shadow[3][100]), "array contents lost by reset");
+    check(peek(3, 100) == code_a[100], "array contents lost by reset");
 
     // a read in the first cycle after reset
     tick();
@@ -775,6 +1316,8 @@ module tb_cstore;
     localparam int Cycles = 20000;
     bit m_valid[NumSets];
     bit m_loading[NumSets];
+    bit m_unverified[NumSets];
+    int scrub_validations = 0;
     int m_holds[NumSets];
     bit m_busy;
     bit m_fail;
@@ -792,9 +1335,10 @@ module tb_cstore;
     logic [SetIdW-1:0] live_sets[3] = '{4'd3, 4'd5, 4'd12};
 
     foreach (m_valid[i]) begin
-      m_valid[i]   = 1'b0;
+      m_valid[i] = 1'b0;
       m_loading[i] = 1'b0;
-      m_holds[i]   = 0;
+      m_holds[i] = 0;
+      m_unverified[i] = (i == 3 || i == 5 || i == 12);
     end
     m_busy = 1'b0;
     m_fail = 1'b0;
@@ -830,6 +1374,14 @@ module tb_cstore;
               "hold reply ok %0b, expected %0b", hold_ok, want_ok));
       end else begin
         check(!hold_done, "hold reply without a request");
+      end
+      // The walk may validate a set that has a good stored CRC and no begin since reset.
+      for (int i = 0; i < NumSets; i++) begin
+        if (status.valid[i] && !m_valid[i] && !m_loading[i] && m_unverified[i]) begin
+          m_valid[i] = 1'b1;
+          m_unverified[i] = 1'b0;
+          scrub_validations++;
+        end
       end
       pending = 1'b0;
       foreach (m_loading[i]) if (m_loading[i] && m_holds[i] != 0) pending = 1'b1;
@@ -910,6 +1462,7 @@ module tb_cstore;
       if (do_begin) begin
         m_valid[bs] = 1'b0;
         m_loading[bs] = 1'b1;
+        m_unverified[bs] = 1'b0;
         m_fail = 1'b0;
         m_set = bs;
         begins++;
@@ -930,8 +1483,9 @@ module tb_cstore;
               begins_pending > 100,
         "random sequence missed a case");
     $display(
-        "random: %0d holds, %0d refused, %0d begins, %0d with a hold, %0d+%0d commits, %0d pending",
-        holds_ok, holds_refused, begins, same_cycle, commits_good, commits_bad, begins_pending);
+        "random: %0d holds, %0d refused, %0d begins, %0d with a hold, %0d+%0d commits, %0d pending, %0d verified by the walk",
+        holds_ok, holds_refused, begins, same_cycle, commits_good, commits_bad, begins_pending,
+        scrub_validations);
   endtask
 
 endmodule
