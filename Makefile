@@ -14,7 +14,7 @@ unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) \
                $(foreach d,$(call unit_dirs,$(1)),$(wildcard $(d)/*_pkg.sv)) \
                $(foreach d,$(call unit_dirs,$(1)),$(filter-out %_pkg.sv,$(wildcard $(d)/*.sv)))
 
-.PHONY: all lint test elab accept test-units test-model $(addprefix unit-,$(UNITS) bch)
+.PHONY: all lint test elab accept synth test-units test-model $(addprefix unit-,$(UNITS) bch)
 all: lint test elab
 
 # LINT
@@ -29,6 +29,10 @@ lint:
 # ELABORATION
 elab:
 	@for v in $(VARIANTS); do BUILD=$(BUILD) syn/elab.sh $$v || exit 1; done
+
+# SYNTHESIS
+synth:
+	@for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || exit 1; done
 
 # TESTS
 test: test-units test-model test-top

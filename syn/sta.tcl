@@ -6,6 +6,11 @@ read_verilog $::env(NETLIST)
 link_design $::env(DESIGN)
 read_sdc $::env(SDC)
 
+# The reset net leaves the synchronizer unbuffered before placement, so its recovery checks and
+# the paths that start at the synchronizer are timed only after buffering in the layout flow.
+set sta_recovery_removal_checks_enabled 0
+set_false_path -from [get_cells -hierarchical *u_rst_sync.sync_q*]
+
 puts "worst slack [sta::format_time [sta::worst_slack_cmd max] 3]"
 puts "Ten worst endpoints"
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end

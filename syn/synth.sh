@@ -12,8 +12,7 @@ make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$design" \
   LH_ROOT="$root" WORK_HOME="$work" FLOW_VARIANT=base synth > "$work/flow.log" 2>&1 \
   || { tail -30 "$work/flow.log"; exit 1; }
 
-netlist=$(ls "$work"/results/ihp-sg13g2/"$design"/base/1_synth.v 2>/dev/null \
-  || ls "$work"/results/ihp-sg13g2/"$design"/base/1_*.v | tail -1)
+netlist="$work"/results/ihp-sg13g2/"$design"/base/1_2_yosys.v
 sram_libs=$(make -s -f "$root/syn/config.mk" LH_ROOT="$root" DESIGN_NAME="$design" \
   --eval 'print: ; @echo $(ADDITIONAL_SLOW_LIBS)' print)
 
@@ -22,14 +21,14 @@ DESIGN="$design" NETLIST="$netlist" SRAM_LIBS="$sram_libs" \
   SDC="$root/syn/constraint.sdc" sta -no_init -exit "$root/syn/sta.tcl" > "$work/sta.log" 2>&1 \
   || { tail -30 "$work/sta.log"; exit 1; }
 
-cells=$(grep -m1 "Number of cells" "$work"/reports/ihp-sg13g2/"$design"/base/synth_stat.txt \
-  | awk '{print $NF}')
-area=$(grep -m1 "Chip area" "$work"/reports/ihp-sg13g2/"$design"/base/synth_stat.txt \
-  | awk '{print $NF}')
+stat="$work"/reports/ihp-sg13g2/"$design"/base/synth_stat.txt
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {n += $1} END {print n}' "$stat")
+area=$(awk -F': ' '/Chip area for top module/ {printf "%.0f", $2}' "$stat")
 slack=$(awk '/^worst slack/ {print $3}' "$work/sta.log")
 if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$slack" ]; then
   echo "synth ${variant}: a figure is missing from the reports in $work" >&2
   exit 1
 fi
-echo "synth ${variant}: ${cells} cells, ${area} um2, worst setup slack ${slack} ns at 64 MHz, slow corner"
-grep -A 12 "^Ten worst" "$work/sta.log"
+echo "synth ${variant}: ${cells} cells, ${area} um2 with macros, worst setup slack ${slack} ns at 64 MHz, slow corner"
+python3 "$root/syn/tmr_check.py" "$netlist"
+grep -A 14 "^Ten worst" "$work/sta.log"
