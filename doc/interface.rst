@@ -119,7 +119,8 @@ after ``rst_ni`` rises. We call that edge the end of reset. In the cycles betwee
   An APB transfer is held in its access phase until ``pready_o`` rises.
 * ADC beats are ignored and not counted.
 
-The first cycle after the end of reset is an ordinary cycle: an ADC beat is accepted, and an
+A reset discards a record that is partly sent, so the sink sees that packet end without
+``m_axis_tlast_o``. The first cycle after the end of reset is an ordinary cycle: an ADC beat is accepted, and an
 APB access phase in that cycle completes with ``pready_o`` high. Reset restores every register
 to its reset value, discards every event in flight, and restarts sequence numbers and the
 sample index at zero. RAM contents are left in place. After reset every coefficient set is
@@ -596,7 +597,8 @@ full, and the admission prediction grows as described under Admission.
 Register map
 ------------
 
-Registers are 32 bits, accessed at word addresses. A write needs ``pstrb_i`` all ones. Every
+Registers are 32 bits, accessed at word addresses. A write needs ``pstrb_i`` all ones and
+takes effect in the cycle after its access phase. Every
 access to an unmapped address, a write to a read-only register, a write with partial strobes,
 and a coefficient-store command that is not legal in the current state completes with
 ``pslverr_o`` high and changes nothing. Configuration registers are triple-voted. Reserved bits
@@ -666,6 +668,7 @@ read as zero.
      - RO
      - 0
      - Cycles from the first window read to the last channel result of the last finished event
+       that ran a pass
    * - 0x040 + 4c
      - THRESH[c]
      - RW

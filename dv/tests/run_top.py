@@ -1,0 +1,814 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import json
+import math
+import os
+import shutil
+import subprocess
+import sys
+import time
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+PHYSICS = ROOT / "dv/model/physics.py"
+MODEL = ROOT / "dv/model/lh_model.py"
+DIRECTED = ROOT / "dv/tests/directed_case.py"
+PAIR = ROOT / "dv/tests/pair_case.py"
+KNOWN = ROOT / "dv/tests/known_issues.txt"
+
+PERIOD = 128
+ARM_SAMPLE = 512
+EVENT_LEN = 54
+RAW_LEN = 12343
+OVERFLOW_LEN = 7
+CYCLES_TARGET = 40000
+AMP_LIMIT = 0.003  # rms relative amplitude error above SNR 20
+DELAY_SHARE = 0.99
+POWER_ON_RESET = 4
+REG_EVENT_CYCLES = 0x028
+
+APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4}
+FAULT_KINDS = {"drop": 0, "dup": 1, "bad_channel": 2}
+SINK_PATTERNS = {"none": 0, "one_in_five": 1, "random50": 2}
+
+# TEST LIST
+# events and shards are (reduced, accept) pairs. Shards run as separate simulations and are
+# scored together. An own case takes its stimulus and expected records from directed_case.py,
+# and the model only cross-checks them.
+TESTS = [
+    dict(name="registers", kind="nocoef", own=True, events=(1, 1)),
+    dict(name="registers_r", kind="nocoef", own=True, variant="r", events=(1, 1)),
+    dict(name="smoke", kind="smoke", events=(1, 1)),
+    dict(name="smoke_r", kind="smoke", variant="r", events=(1, 1)),
+    dict(name="physics", kind="physics", events=(12, 10000), shards=(2, 40), physics=True),
+    dict(name="physics_random50", kind="physics", events=(3, 3), sink="random50"),
+    dict(name="burst_500", kind="burst", events=(60, 5000), shards=(1, 10), rate=500,
+         no_overflow=True),
+    dict(name="burst_500_r", kind="burst", variant="r", events=(60, 5000), shards=(1, 10),
+         rate=500, no_overflow=True),
+    dict(name="burst_500_bp_r", kind="burst_bp", variant="r", events=(40, 5000), rate=500,
+         no_overflow=True),
+    dict(name="burst_stall_r", kind="burst_stall", variant="r", events=(40, 2000), rate=500),
+    dict(name="burst_high", kind="burst", events=(300, 3000), rate=5000, want_overflow=True),
+    dict(name="burst_high_bp", kind="burst_bp", events=(300, 3000), rate=5000,
+         want_overflow=True),
+    dict(name="back_to_back", kind="pair", gaps="150,200,260", events=(1, 1)),
+    dict(name="ringwrap", kind="ringwrap", events=(3, 3)),
+    dict(name="pileup", kind="pileup", events=(4, 200), shards=(2, 10)),
+    dict(name="saturated", kind="saturated", events=(1, 1)),
+    dict(name="cycles", kind="physics", events=(2, 20), cycles=True),
+    dict(name="reload", kind="reload", events=(1, 1)),
+    dict(name="dr2_reload_hold", kind="dr2_reload_hold", events=(2, 20)),
+    dict(name="dr4_reset_midrun", kind="reset_midrun", events=(1, 1)),
+    dict(name="dr4_arming", kind="arming", own=True, events=(1, 1)),
+    dict(name="dr12_first_cycle", kind="dr12_first_cycle", own=True, events=(1, 1)),
+    dict(name="reset_in_flight", kind="reset_in_flight", own=True, events=(1, 1)),
+    dict(name="reset_in_flight_r", kind="reset_midrun", variant="r", events=(1, 1)),
+]
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# BUILD
+def rtl_sources(variant):
+    listed = ROOT / f"rtl/lh_psd_{variant}.f"
+    if listed.exists():
+        return ["-f", str(listed.relative_to(ROOT))]
+    files = []
+    for path in sorted((ROOT / "rtl").glob("*/*.sv")):
+        if path.parent.name in ("prim", "pkg"):
+            continue
+        files.append(path)
+    # packages first, because Verilator needs a package before its first import
+    files.sort(key=lambda p: (not p.stem.endswith("_pkg"), str(p)))
+    return ["-f", "rtl/lh_common.f"] + [str(p.relative_to(ROOT)) for p in files]
+
+
+def tb_sources():
+    files = sorted((ROOT / "dv/bfm").glob("*.sv")) + sorted((ROOT / "dv/tb").glob("*.sv"))
+    return [str(p.relative_to(ROOT)) for p in files]
+
+
+def build(variant, build_dir, dut_dir=None):
+    out = build_dir / variant
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / "tb_top"
+    if dut_dir:
+        dut = ["+incdir+rtl/include", "rtl/pkg/lh_pkg.sv"] + [str(p) for p in
+                                                              sorted(Path(dut_dir).glob("*.sv"))]
+    else:
+        dut = rtl_sources(variant)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
+               "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+               "-O2", "-CFLAGS", "-O2", "--timescale", "1ns/1ps", "--top-module", "tb_top",
+               "-Mdir", str(out / "obj"),
+               "-o", "../tb_top"]
+    if variant == "r":
+        command.append("+define+LH_PSD_R")
+    command += dut + tb_sources()
+
+    # skip the build when the binary is newer than every source and the command is unchanged
+    stamp = out / "command.txt"
+    sources = [ROOT / f for f in dut + tb_sources() if (ROOT / f).is_file()]
+    sources += list((ROOT / "rtl").rglob("*.sv*")) + list((ROOT / "rtl").glob("*.f"))
+    if binary.exists() and stamp.exists() and stamp.read_text() == " ".join(command) and \
+            all(p.stat().st_mtime < binary.stat().st_mtime for p in sources):
+        return binary, "up to date"
+    stamp.unlink(missing_ok=True)
+    started = time.time()
+    with open(out / "build.log", "w") as build_log:
+        result = subprocess.run(command, cwd=ROOT, stdout=build_log, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not binary.exists():
+        tail = (out / "build.log").read_text(errors="replace").splitlines()[-30:]
+        return None, "build failed:\n    " + "\n    ".join(tail)
+    stamp.write_text(" ".join(command))
+    return binary, f"built in {time.time() - started:.0f} s"
+
+
+# CASE PREPARATION
+def run_step(command, case_dir):
+    with open(case_dir / "prep.log", "a") as prep_log:
+        result = subprocess.run(command, cwd=ROOT, stdout=prep_log, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        return None
+    tail = (case_dir / "prep.log").read_text(errors="replace").splitlines()[-15:]
+    return f"{Path(command[1]).name} failed:\n    " + "\n    ".join(tail)
+
+
+def make_case(test, variant, case_dir, seed, events):
+    case_dir.mkdir(parents=True, exist_ok=True)
+    if test.get("own"):
+        error = run_step([sys.executable, str(DIRECTED), str(case_dir), "--kind", test["kind"],
+                          "--seed", str(seed), "--variant", variant], case_dir)
+    else:
+        if not PHYSICS.exists() or not MODEL.exists():
+            return "the case generator or the model is missing (dv/model)"
+        if test["kind"] == "pair":
+            command = [sys.executable, str(PAIR), str(case_dir), "--gaps", test["gaps"]]
+        else:
+            command = [sys.executable, str(PHYSICS), "make-case", str(case_dir), "--kind",
+                       test["kind"], "--events", str(events)]
+        command += ["--seed", str(seed), "--variant", variant]
+        if "rate" in test:
+            command += ["--rate", str(test["rate"])]
+        error = run_step(command, case_dir)
+
+        # an added read or sink pattern is seen by the model, which runs afterwards
+        if not error and (test.get("cycles") or "sink" in test):
+            stim_path = case_dir / "stim.json"
+            stim = json.loads(stim_path.read_text())
+            if test.get("cycles"):
+                stim["apb"].append([int(stim["periods"]) - 4, "RX", REG_EVENT_CYCLES, 0])
+            if "sink" in test:
+                stim["sink"] = dict(pattern=test["sink"], seed=seed)
+            stim_path.write_text(json.dumps(stim) + "\n")
+        if not error:
+            error = run_step([sys.executable, str(MODEL), str(case_dir)], case_dir)
+    if error:
+        return error
+    for name in ("stim.json", "adc.hex", "expected.txt"):
+        if not (case_dir / name).exists():
+            return f"the case has no {name}"
+    return None
+
+
+def model_cross_check(case_dir, problems, notes):
+    """Runs the reference model on a directed case and compares its records with the case's."""
+    if not MODEL.exists():
+        problems.append("model cross-check: dv/model/lh_model.py is missing")
+        return
+    check_dir = case_dir / "model_check"
+    check_dir.mkdir(exist_ok=True)
+    for name in ("stim.json", "adc.hex"):
+        shutil.copy(case_dir / name, check_dir / name)
+    result = subprocess.run([sys.executable, str(MODEL), str(check_dir)], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        last = (result.stderr.strip().splitlines() or ["no message"])[-1]
+        notes.append(f"model cross-check not possible, the model declines the case: {last}")
+        return
+    own = read_records(case_dir / "expected.txt")
+    model = read_records(check_dir / "expected.txt")
+    if [w for w, _ in own] != [w for w, _ in model]:
+        problems.append(f"model cross-check: the model predicts {len(model)} records, "
+                        f"the directed case {len(own)}, and they differ")
+    unsure = sum(1 for _, u in model if u)
+    if unsure:
+        notes.append(f"model cross-check: the model marks {unsure} record(s) as not exact")
+
+
+def sink_setting(sink):
+    if isinstance(sink, dict):
+        name = sink.get("pattern", sink.get("name", "none"))
+        seed = sink.get("seed", 1)
+    elif isinstance(sink, (list, tuple)):
+        name, seed = sink[0], sink[1] if len(sink) > 1 else 1
+    else:
+        name, seed = sink or "none", 1
+    if name.startswith("stall:"):
+        length, start = name[len("stall:"):].split("@")
+        return f"3 {int(seed) & 0x7FFFFFFF} {int(length)} {int(start)}"
+    if name not in SINK_PATTERNS:
+        raise ValueError(f"unknown sink pattern {name}")
+    return f"{SINK_PATTERNS[name]} {int(seed) & 0x7FFFFFFF} 0 0"
+
+
+def write_tb_files(case_dir):
+    """Turns stim.json into the plain files the testbench reads and returns the end cycle."""
+    stim = json.loads((case_dir / "stim.json").read_text())
+    first = int(stim["first_beat_cycle"])
+    periods = int(stim["periods"])
+    offsets = [int(o) for o in stim["beat_offsets"]]
+    if len(offsets) != 12 or len(set(offsets)) != 12 or not all(0 <= o < PERIOD for o in offsets):
+        raise ValueError("beat_offsets must be 12 distinct values in 0..127")
+    if offsets[0] != min(offsets):
+        raise ValueError("channel 0 must have the smallest beat offset")
+
+    # segments of the ADC file, each cut where rst_ni falls
+    resets = [[int(r[0]), int(r[1])] for r in stim.get("resets", [])]
+    restarts = [int(s) for s in stim.get("restart_cycles", [])]
+    if len(restarts) != len(resets):
+        raise ValueError("restart_cycles needs one entry per reset")
+    bases = [first] + restarts
+    cuts = [r[0] for r in resets] + [-1]
+    lines = [f"{periods} {len(bases)}", " ".join(str(o) for o in offsets)]
+    lines += [f"{base} {cut}" for base, cut in zip(bases, cuts)]
+
+    # bus faults, an extra beat goes one cycle after the channel's own
+    taken = {}
+    for fault in stim.get("bus_faults", []):
+        period, channel, kind = int(fault["period"]), int(fault["channel"]), fault["kind"]
+        used = taken.setdefault(period, set(offsets))
+        extra = -1
+        if kind != "drop":
+            extra = offsets[channel] + 1
+            if extra in used or extra >= PERIOD:
+                raise ValueError(f"the extra beat of period {period} channel {channel} "
+                                 "has no free cycle")
+            used.add(extra)
+        lines.append(f"{period} {channel} {FAULT_KINDS[kind]} {extra}")
+    (case_dir / "tb_adc.txt").write_text("\n".join(lines) + "\n")
+
+    lines = [f"{r[0]} {r[1]} {s}" for r, s in zip(resets, restarts)]
+    if not resets or resets[0][0] != 0:
+        lines.insert(0, f"0 {POWER_ON_RESET} {first}")
+        if first + offsets[0] < POWER_ON_RESET + 2:
+            raise ValueError("the first beat comes before the power-on reset has ended")
+    (case_dir / "tb_resets.txt").write_text("".join(line + "\n" for line in lines))
+
+    end_cycle = max([first] + restarts) + periods * PERIOD
+    lines = []
+    for entry in stim.get("apb", []):
+        period, op, address = int(entry[0]), entry[1], int(entry[2])
+        data = entry[3] if len(entry) > 3 else 0
+        mask = 0xFFFFFFFF
+        if isinstance(data, (list, tuple)):
+            data, mask = data
+        start = first + period * PERIOD + offsets[0] + 1
+        exact = 0
+        if len(entry) > 4 and entry[4] is not None:
+            start, exact = int(entry[4]), 1
+        strobe = int(entry[5]) if len(entry) > 5 else 0xF
+        lines.append(f"{start} {APB_OPS[op]} {address:x} {int(data) & 0xFFFFFFFF:x} "
+                     f"{int(mask) & 0xFFFFFFFF:x} {strobe:x} {exact}")
+        end_cycle = max(end_cycle, start)
+    (case_dir / "tb_apb.txt").write_text("".join(line + "\n" for line in lines))
+    (case_dir / "tb_sink.txt").write_text(sink_setting(stim.get("sink", "none")) + "\n")
+    return stim, end_cycle
+
+
+# RECORDS
+def read_records(path):
+    records = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        unsure = line.endswith("?")
+        words = [int(w, 16) for w in line.rstrip("?").split()]
+        records.append((words, unsure))
+    return records
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+def crc_of(words):
+    data = b"".join(w.to_bytes(4, "little") for w in words)
+    return zlib.crc32(data) & 0xFFFFFFFF
+
+
+def decode(words):
+    """Field name to value, in record order."""
+    fields = {}
+    if not words:
+        return fields
+    word0 = words[0]
+    kind = word0 >> 28
+    fields["TYPE"] = kind
+    if kind == 2:
+        fields["word 0 bits 27:24"] = (word0 >> 24) & 0xF
+        fields["REASON"] = (word0 >> 16) & 0xFF
+    else:
+        fields["CLASS"] = (word0 >> 24) & 0xF
+        fields["EVENT_FLAGS"] = (word0 >> 16) & 0xFF
+    fields["LEN"] = word0 & 0xFFFF
+    if len(words) > 4:
+        fields["SEQ"] = words[1]
+        fields["TIMESTAMP"] = words[2] | (words[3] & 0xFFFF) << 32
+        if kind == 2:
+            fields["word 3 bits 31:16"] = words[3] >> 16
+        else:
+            fields["FIRED"] = (words[3] >> 16) & 0xFFF
+            fields["word 3 bits 31:28"] = words[3] >> 28
+        fields["T"] = words[4]
+    if kind == 2 and len(words) > 5:
+        fields["RUN_INDEX"] = words[5]
+    if kind == 1 and len(words) >= EVENT_LEN:
+        for c in range(12):
+            fields[f"AMP[{c}]"] = signed(words[5 + 4 * c], 32)
+            fields[f"CHI2[{c}]"] = words[6 + 4 * c]
+            fields[f"DELAY[{c}]"] = signed(words[7 + 4 * c] >> 16, 16)
+            fields[f"BASELINE[{c}]"] = signed(words[7 + 4 * c] & 0xFFFF, 16)
+            fields[f"CH_FLAGS[{c}]"] = words[8 + 4 * c] & 0xFF
+            fields[f"word {8 + 4 * c} bits 31:8"] = words[8 + 4 * c] >> 8
+        if len(words) > EVENT_LEN:
+            for index, word in enumerate(words[EVENT_LEN - 1:-2]):
+                channel, position = divmod(index, 1024)
+                fields[f"RAW[{channel}][{position}]"] = word
+            fields["RAW_TRAILER"] = words[-2]
+    fields["CRC"] = words[-1]
+    return fields
+
+
+def compare_record(label, want, got, problems):
+    """Prints every field that differs and returns the number of differences."""
+    want_fields, got_fields = decode(want), decode(got)
+    count = 0
+    if len(want) != len(got):
+        problems.append(f"{label}: {len(got)} words, expected {len(want)}")
+        count += 1
+    for name in list(want_fields) + [n for n in got_fields if n not in want_fields]:
+        a, b = want_fields.get(name), got_fields.get(name)
+        if a != b:
+            problems.append(f"{label} {name}: expected {fmt(a)}, seen {fmt(b)}")
+            count += 1
+    return count
+
+
+def spans(keys):
+    """Segment and SEQ ranges, for example 0:3-7 1:0."""
+    parts, keys = [], sorted(keys)
+    start = previous = keys[0]
+    for key in keys[1:] + [None]:
+        if key is not None and key[0] == previous[0] and key[1] == previous[1] + 1:
+            previous = key
+            continue
+        parts.append(f"{start[0]}:{start[1]}" + (f"-{previous[1]}" if previous != start else ""))
+        start = previous = key
+    return " ".join(parts[:20]) + (" ..." if len(parts) > 20 else "")
+
+
+def match_records(expected, entries, seen, meta, stim, problems, notes, limit=40):
+    """Pairs expected and seen records by segment and sequence number and compares them."""
+    resets = sorted(int(r[0]) for r in stim.get("resets", []))
+    last_segment = len(resets)
+
+    def segment_of(cycle):
+        return sum(1 for start in resets if start <= cycle)
+
+    want = {}
+    for index, (words, unsure) in enumerate(expected):
+        if entries is not None:
+            key = (int(entries[index]["segment"]), int(entries[index]["seq"]))
+            alternatives = [[int(w, 16) for w in text.split()]
+                            for text in entries[index].get("alternatives", [])]
+        else:
+            key = (last_segment, words[1] if len(words) > 1 else index)
+            alternatives = []
+        want[key] = (words, unsure, alternatives)
+
+    got = {}
+    for index, (words, _) in enumerate(seen):
+        if index >= len(meta) or len(words) < 2:
+            problems.append(f"record {index}: no timing or no SEQ word")
+            continue
+        key = (segment_of(meta[index][0]), words[1])
+        if key in got:
+            problems.append(f"record {index}: second record with SEQ {words[1]} "
+                            f"in segment {key[0]}")
+        got[key] = words
+
+    shown, alternative_matches, missing = [], 0, []
+    for key, (words, unsure, alternatives) in want.items():
+        label = f"segment {key[0]} SEQ {key[1]}"
+        if key not in got:
+            if unsure and key[0] < last_segment:
+                notes.append(f"{label}: not seen, the model allows its loss to a reset")
+            else:
+                missing.append(key)
+            continue
+        record = got[key]
+        if unsure:
+            if alternatives:
+                if record in alternatives:
+                    alternative_matches += 1
+                else:
+                    problems.append(f"{label}: matches none of the model's "
+                                    f"{len(alternatives)} alternatives")
+                    for option in alternatives:
+                        compare_record(f"{label} (alternative)", option, record, shown)
+            continue
+        if record != words:
+            compare_record(label, words, record, shown)
+    if missing:
+        problems.append(f"{len(missing)} missing record(s): " + spans(missing))
+    extra = [key for key in got if key not in want]
+    if extra:
+        problems.append(f"{len(extra)} record(s) not expected: " + spans(extra))
+    problems += shown[:limit]
+    if len(shown) > limit:
+        problems.append(f"... {len(shown) - limit} more field mismatches")
+    if alternative_matches:
+        notes.append(f"{alternative_matches} record(s) equal one of the model's alternatives")
+
+
+def fmt(value):
+    if value is None:
+        return "absent"
+    if value < 0 or value < 4096:
+        return str(value)
+    return f"0x{value:x}"
+
+
+def check_invariants(seen, meta, resets, variant, problems):
+    """Rules every record stream must keep, whatever the model predicts."""
+    reset_cycles = sorted(int(r[0]) for r in resets if int(r[0]) > 0)
+    previous = None
+    for index, (words, _) in enumerate(seen):
+        label = f"record {index}"
+        fields = decode(words)
+        kind, length = fields.get("TYPE"), fields.get("LEN")
+        if length != len(words):
+            problems.append(f"{label}: LEN {length} but {len(words)} words")
+        if kind == 1:
+            allowed = (EVENT_LEN, RAW_LEN) if variant == "r" else (EVENT_LEN,)
+            if length not in allowed:
+                problems.append(f"{label}: event LEN {length}")
+            if (length == RAW_LEN) != bool(fields.get("EVENT_FLAGS", 0) & 2):
+                problems.append(f"{label}: raw flag and LEN {length} disagree")
+        elif kind == 2:
+            if length != OVERFLOW_LEN:
+                problems.append(f"{label}: overflow LEN {length}")
+            if fields.get("REASON") not in (1, 2):
+                problems.append(f"{label}: overflow REASON {fields.get('REASON')}")
+        else:
+            problems.append(f"{label}: TYPE {kind}")
+            continue
+        if len(words) < 2 or words[-1] != crc_of(words[:-1]):
+            problems.append(f"{label}: CRC 0x{words[-1]:08x}, recomputed "
+                            f"0x{crc_of(words[:-1]):08x}")
+        for name, value in fields.items():
+            if name.startswith("word ") and value != 0:
+                problems.append(f"{label}: {name} is 0x{value:x}, must be zero")
+        if kind == 1 and len(words) >= EVENT_LEN:
+            if fields["CLASS"] not in (0, 1, 2, 3, 15):
+                problems.append(f"{label}: CLASS {fields['CLASS']}")
+            if fields["EVENT_FLAGS"] & 0xF8:
+                problems.append(f"{label}: reserved EVENT_FLAGS 0x{fields['EVENT_FLAGS']:x}")
+            if fields["T"] < ARM_SAMPLE and fields["T"] < 1 << 31:
+                problems.append(f"{label}: T {fields['T']} is before the trigger is armed")
+            for c in range(12):
+                flags = fields[f"CH_FLAGS[{c}]"]
+                if flags & 0x91 and (fields[f"AMP[{c}]"] or fields[f"CHI2[{c}]"]
+                                     or fields[f"DELAY[{c}]"]):
+                    problems.append(f"{label}: channel {c} has flags 0x{flags:02x} "
+                                    "but nonzero AMP, CHI2 or DELAY")
+                if flags & 0x81 and fields[f"BASELINE[{c}]"]:
+                    problems.append(f"{label}: channel {c} has flags 0x{flags:02x} "
+                                    "but a baseline")
+                if flags & 0x08 and not flags & 0x40:
+                    problems.append(f"{label}: channel {c} check failed without retried")
+                if flags & 0x40 and not fields["EVENT_FLAGS"] & 4:
+                    problems.append(f"{label}: channel {c} retried without the event flag")
+        if kind == 2 and fields.get("RUN_INDEX", 0) > 0:
+            if previous is None or previous.get("TYPE") != 2 or \
+                    previous.get("RUN_INDEX") != fields["RUN_INDEX"] - 1 or \
+                    previous.get("T") != fields["T"]:
+                problems.append(f"{label}: RUN_INDEX {fields['RUN_INDEX']} does not continue "
+                                "the previous record's run")
+
+        # sequence numbers restart only across a reset
+        if previous is not None and "SEQ" in fields:
+            between = index < len(meta) and index > 0 and any(
+                meta[index - 1][1] < cycle <= meta[index][0] for cycle in reset_cycles)
+            if between:
+                if fields["SEQ"] != 0:
+                    problems.append(f"{label}: first record after a reset has SEQ "
+                                    f"{fields['SEQ']}")
+            elif fields["SEQ"] != (previous.get("SEQ", -1) + 1) & 0xFFFFFFFF:
+                problems.append(f"{label}: SEQ {fields['SEQ']} after {previous.get('SEQ')}")
+        elif "SEQ" in fields and fields["SEQ"] != 0:
+            problems.append(f"{label}: first record has SEQ {fields['SEQ']}")
+        previous = fields
+
+
+# TEST-SPECIFIC CHECKS
+def physics_figures(model, records):
+    """Amplitude and delay agreement with the double-precision optimal filter. Delays are
+    scored on events whose every scored channel is above SNR 20, and counted on all events."""
+    by_seq = {}
+    for words, _ in records:
+        fields = decode(words)
+        if fields.get("TYPE") == 1 and "AMP[0]" in fields:
+            by_seq[fields["SEQ"]] = fields
+    errors, mismatches = [], []
+    strong = [0, 0]  # events with every delay equal, events scored
+    every = [0, 0]
+    for event in model["events"]:
+        fields = by_seq.get(event["seq"])
+        if fields is None:
+            mismatches.append(f"SEQ {event['seq']}: no event record")
+            continue
+        equal_strong, equal_every, counted = True, True, False
+        for c, ref in enumerate(event["channels"]):
+            if ref is None:
+                continue
+            same = fields[f"DELAY[{c}]"] == ref["delay"]
+            equal_every &= same
+            if ref.get("snr", 0.0) <= 20.0:
+                continue
+            counted = True
+            amp = fields[f"AMP[{c}]"] / 256.0
+            errors.append((amp - ref["amp"]) / ref["amp"])
+            if abs(errors[-1]) > AMP_LIMIT:
+                mismatches.append(f"SEQ {event['seq']} channel {c}: AMP {amp:.3f}, "
+                                  f"reference {ref['amp']:.3f}")
+            if not same:
+                equal_strong = False
+                mismatches.append(f"SEQ {event['seq']} channel {c}: DELAY "
+                                  f"{fields[f'DELAY[{c}]']}, reference {ref['delay']}")
+        every[0] += equal_every
+        every[1] += 1
+        if counted:
+            strong[0] += equal_strong
+            strong[1] += 1
+    return errors, strong, every, mismatches
+
+
+# ONE SIMULATION
+def run_shard(job):
+    test, variant, case_dir, seed, events, binary, accept = job
+    problems, notes, figures = [], [], {}
+    if case_dir.exists():
+        shutil.rmtree(case_dir)
+    error = make_case(test, variant, case_dir, seed, events)
+    if error:
+        return dict(problems=[error], notes=notes, figures=figures)
+    try:
+        stim, end_cycle = write_tb_files(case_dir)
+    except (KeyError, ValueError, TypeError, IndexError) as exc:
+        return dict(problems=[f"stim.json: {exc}"], notes=notes, figures=figures)
+    expected = read_records(case_dir / "expected.txt")
+    if test.get("own"):
+        model_cross_check(case_dir, problems, notes)
+    model, model_name = None, None
+    for name in ("model.json", "directed.json"):
+        if (case_dir / name).exists():
+            model, model_name = json.loads((case_dir / name).read_text()), name
+            break
+    entries = model.get("records") if model else None
+    if entries is not None and len(entries) != len(expected):
+        problems.append(f"{model_name} has {len(entries)} records, expected.txt {len(expected)}")
+        entries = None
+
+    # a record the model may lose to a later reset is not waited for
+    last_segment = len(stim.get("resets", []))
+    required = len(expected)
+    if entries is not None:
+        required -= sum(1 for (_, unsure), entry in zip(expected, entries)
+                        if unsure and int(entry["segment"]) < last_segment)
+
+    # simulation
+    command = [str(binary), f"+case={case_dir}", f"+end_cycle={end_cycle}",
+               f"+expect_records={required}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed % (1 << 31) or 1}"]
+    timeout = 7 * 24 * 3600 if accept else 900
+    started = time.time()
+    try:
+        with open(case_dir / "sim.log", "w") as sim_log:
+            result = subprocess.run(command, cwd=case_dir, stdout=sim_log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        returncode = result.returncode
+    except subprocess.TimeoutExpired:
+        return dict(problems=[f"simulation timed out after {timeout} s"], notes=notes,
+                    figures=figures)
+    figures["sim_seconds"] = time.time() - started
+    sim_text = (case_dir / "sim.log").read_text(errors="replace").splitlines()
+    tb_errors = [line for line in sim_text if "TB_ERROR" in line or "%Error" in line]
+    done = [line for line in sim_text if line.startswith("TB_DONE")]
+    if returncode != 0:
+        problems.append(f"simulation exited with {returncode}")
+    if not done:
+        problems.append("simulation did not reach its end: " + (sim_text[-1] if sim_text else ""))
+    else:
+        figures["sim_cycles"] = int(done[0].split()[2])
+    problems += tb_errors[:30]
+    if len(tb_errors) > 30:
+        problems.append(f"... {len(tb_errors) - 30} more testbench errors")
+
+    # records
+    seen = read_records(case_dir / "records.txt") if (case_dir / "records.txt").exists() else []
+    meta = []
+    if (case_dir / "records_meta.txt").exists():
+        meta = [tuple(int(v) for v in line.split())
+                for line in (case_dir / "records_meta.txt").read_text().splitlines() if line]
+    cut = (case_dir / "records_cut.txt").read_text().splitlines() \
+        if (case_dir / "records_cut.txt").exists() else []
+    if cut:
+        note = f"{len(cut)} packet(s) cut by reset or by the end of the run"
+        if any(int(r[0]) > 0 for r in stim.get("resets", [])):
+            notes.append(note)
+        else:
+            problems.append(note)
+
+    match_records(expected, entries, seen, meta, stim, problems, notes)
+    check_invariants(seen, meta, stim.get("resets", []), variant, problems)
+    unsure = sum(1 for _, u in expected if u)
+    if unsure:
+        notes.append(f"{unsure} of {len(expected)} records checked by invariants only")
+
+    overflow = sum(1 for words, _ in seen if words and words[0] >> 28 == 2)
+    figures["records"] = len(seen)
+    figures["overflow"] = overflow
+    if test.get("no_overflow") and overflow:
+        problems.append(f"{overflow} overflow records, none allowed")
+    if test.get("want_overflow") and not overflow:
+        problems.append("no overflow record at a rate above the design's capacity")
+
+    if test.get("cycles"):
+        reads = []
+        if (case_dir / "apb_reads.txt").exists():
+            for line in (case_dir / "apb_reads.txt").read_text().splitlines():
+                parts = line.split()
+                if int(parts[2], 16) == REG_EVENT_CYCLES:
+                    reads.append(int(parts[3], 16))
+        if not reads:
+            problems.append("the case read no EVENT_CYCLES")
+        else:
+            figures["event_cycles"] = max(reads)
+            if max(reads) == 0 or max(reads) > CYCLES_TARGET:
+                problems.append(f"EVENT_CYCLES {max(reads)}, target 1 to {CYCLES_TARGET}")
+
+    if test.get("physics"):
+        model_path = case_dir / "model.json"
+        try:
+            figures["physics"] = physics_figures(json.loads(model_path.read_text()), seen)
+        except (OSError, KeyError, TypeError, ValueError) as exc:
+            problems.append(f"no physics reference in model.json: {exc!r}")
+    return dict(problems=problems, notes=notes, figures=figures)
+
+
+def score_physics(shards, problems, notes):
+    errors, strong, every, mismatches = [], [0, 0], [0, 0], []
+    for shard in shards:
+        if "physics" in shard["figures"]:
+            e, s, a, m = shard["figures"]["physics"]
+            errors += e
+            strong = [strong[0] + s[0], strong[1] + s[1]]
+            every = [every[0] + a[0], every[1] + a[1]]
+            mismatches += m
+    if not errors or not strong[1]:
+        problems.append("no event with SNR above 20 to score")
+        return
+    rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+    fraction = strong[0] / strong[1]
+    notes.append(f"amplitude rms error {100 * rms:.4f} % over {len(errors)} channels above "
+                 f"SNR 20 (limit {100 * AMP_LIMIT:.1f} %)")
+    notes.append(f"delays equal on {strong[0]} of {strong[1]} events above SNR 20 "
+                 f"({100 * fraction:.2f} %, limit {100 * DELAY_SHARE:.0f} %), and on "
+                 f"{every[0]} of {every[1]} events counting every channel")
+    for line in mismatches[:50]:
+        notes.append("mismatch " + line)
+    if len(mismatches) > 50:
+        notes.append(f"... {len(mismatches) - 50} more mismatches")
+    if rms > AMP_LIMIT:
+        problems.append(f"amplitude rms error {100 * rms:.4f} % above {100 * AMP_LIMIT:.1f} %")
+    if fraction < DELAY_SHARE:
+        problems.append(f"delays equal on {100 * fraction:.2f} % of events, below "
+                        f"{100 * DELAY_SHARE:.0f} %")
+
+
+def known_issues():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            parts = line.strip().split(None, 1)
+            if parts and not parts[0].startswith("#"):
+                known[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/top")
+    parser.add_argument("--accept", action="store_true")
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--dut", default="", help="folder of a stand-in DUT for the BFMs")
+    args = parser.parse_args()
+
+    build_dir = (ROOT / args.build).resolve()
+    level = 1 if args.accept else 0
+    wanted = [t for t in args.tests.replace(",", " ").split() if t]
+    tests = [t for t in TESTS if not wanted or t["name"] in wanted]
+    unknown = set(wanted) - {t["name"] for t in TESTS}
+    if unknown:
+        log(f"unknown tests: {' '.join(sorted(unknown))}")
+        return 2
+
+    # one build per variant
+    variants = sorted({t.get("variant", "c") for t in tests})
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(len(variants)) as pool:
+        futures = {v: pool.submit(build, v, build_dir, args.dut or None) for v in variants}
+        for variant, future in futures.items():
+            binaries[variant], message = future.result()
+            log(f"build {variant}: {message}")
+
+    # every shard is one simulation
+    jobs, owners = [], []
+    for test in tests:
+        variant = test.get("variant", "c")
+        shards = test.get("shards", (1, 1))[level]
+        events = test["events"][level]
+        per_shard = max(1, math.ceil(events / shards))
+        for shard in range(shards):
+            seed = (args.seed * 100000 + zlib.crc32(test["name"].encode()) % 100000) * 100 + shard
+            case_dir = build_dir / "runs" / (test["name"] if shards == 1
+                                              else f"{test['name']}_{shard:03d}")
+            jobs.append((test, variant, case_dir, seed, per_shard, binaries[variant],
+                         args.accept))
+            owners.append(test["name"])
+
+    results = {t["name"]: [] for t in tests}
+    pending = [(owner, job) for owner, job in zip(owners, jobs) if job[5] is not None]
+    for owner, job in zip(owners, jobs):
+        if job[5] is None:
+            results[owner].append(dict(problems=[f"no {job[1]} build"], notes=[], figures={}))
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        futures = {pool.submit(run_shard, job): owner for owner, job in pending}
+        for future in concurrent.futures.as_completed(futures):
+            try:
+                results[futures[future]].append(future.result())
+            except Exception as exc:  # a crash of the scoring is a failure, not a skip
+                results[futures[future]].append(dict(problems=[f"runner crash: {exc!r}"],
+                                                     notes=[], figures={}))
+
+    # report
+    known = known_issues()
+    passed = failed = known_failed = 0
+    for test in tests:
+        shards = results[test["name"]]
+        problems = [p for s in shards for p in s["problems"]]
+        notes = [n for s in shards for n in s["notes"]]
+        if test.get("physics"):
+            score_physics(shards, problems, notes)
+        figures = {}
+        for shard in shards:
+            for key, value in shard["figures"].items():
+                if key != "physics":
+                    figures[key] = figures.get(key, 0) + value if key != "event_cycles" \
+                        else max(figures.get(key, 0), value)
+        summary = ", ".join(f"{k} {v:.0f}" if isinstance(v, float) else f"{k} {v}"
+                            for k, v in figures.items())
+        if not problems:
+            status = "PASS"
+            passed += 1
+        elif test["name"] in known:
+            status = f"KNOWN FAIL ({known[test['name']]})"
+            known_failed += 1
+        else:
+            status = "FAIL"
+            failed += 1
+        log(f"{status} {test['name']}: {summary}")
+        for line in notes:
+            log(f"  {line}")
+        for line in problems[:60]:
+            log(f"  {line}")
+        if len(problems) > 60:
+            log(f"  ... {len(problems) - 60} more")
+    if known_failed:
+        log(f"{known_failed} known failures")
+    log(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
