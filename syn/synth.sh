@@ -22,7 +22,7 @@ DESIGN="$design" NETLIST="$netlist" SRAM_LIBS="$sram_libs" \
   || { tail -30 "$work/sta.log"; exit 1; }
 
 stat="$work"/reports/ihp-sg13g2/"$design"/base/synth_stat.txt
-cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {n += $1} END {print n}' "$stat")
+cells=$(awk -v top="$design" '/=== design hierarchy ===/ {h = 1} h && $3 == top {print $1; exit}' "$stat")
 area=$(awk -F': ' '/Chip area for top module/ {printf "%.0f", $2}' "$stat")
 slack=$(awk '/^worst slack/ {print $3}' "$work/sta.log")
 if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$slack" ]; then
