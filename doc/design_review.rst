@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 plan, and each fault below was shown with a worked case. A second review of the plan and the
 requirements added the cases R1 to R5. The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A covering test marked "not built" is in the test plan but
-does not run yet, and the README's known-issues list carries it.
+does not run yet, and the README's known-issues list carries it. The tests are described in
+the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -36,14 +37,15 @@ does not run yet, and the README's known-issues list carries it.
      - serious
      - A load generation per set, bumped by begin and commit. The scrubber drops its verdict
        when the generation moved or the set is loading.
-     - not built (scrubber)
+     - unit test of lh_cstore (reload right after reset, and during a walk of the same set)
    * - DR4
      - After a mid-run reset the ring still holds valid words from before it, and a trigger at
        sample 200 splices them into its window. The stale FIR history can fire.
      - serious
      - Triggers are armed from block 64, once 512 fresh samples of every channel are written.
        The ring scrub covers only words written since reset.
-     - top test ``dr4_reset_midrun``, unit test of lh_front (arming)
+     - top tests ``dr4_reset_midrun`` and ``dr4_arming``, unit tests of lh_front (arming) and
+       lh_ring (scrub after reset)
    * - DR5
      - In -R with a slow sink, refusing arrivals during backpressure loses half the triggers.
        A long stall lets the writer overwrite raw windows that then leave unflagged.
@@ -110,7 +112,8 @@ does not run yet, and the README's known-issues list carries it.
      - serious
      - Each copy is its own instance of a module kept through synthesis, and its flop carries
        a keep attribute.
-     - netlist test with a forced copy, not built
+     - ``make synth`` checks that every voted register keeps three copies with their flops;
+       the netlist test with a forced copy is not built
    * - R2
      - The trigger sample comes after the pulse onset, so the pre-trigger mean contains part
        of the pulse and shifts the amplitude through bin 0 by several percent.

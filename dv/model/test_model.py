@@ -360,15 +360,15 @@ def admission_and_runs():
     arrivals = [lm.Arrival(t + 40, 'event', t, 1, 1000 + t) for t in times]
     triggers = lm.schedule(seg, arrivals, tl, [])
 
-    # 12 channels charge 268 periods against a deadline of T + 3584 with one PASS in reserve
+    # 12 channels charge 280 periods against a deadline of T + 3584 with one PASS in reserve
     b = 0
     want = []
     for t in times:
         start = max(b, t + 1537)
-        ok = start + 268 + 20 < t + 3584
+        ok = start + 280 + 20 < t + 3584
         want.append(ok)
         if ok:
-            b = start + 268
+            b = start + 280
     assert [t.admitted for t in triggers] == want
     assert want.count(False) == 4 and want[-1]
 
@@ -377,12 +377,12 @@ def admission_and_runs():
     for a, b2 in zip(refused, refused[1:]):
         assert b2.run_index == a.run_index + 1 and b2.run_first is refused[0]
     assert all(t.exact for t in triggers)
-    assert all(t.pileup for t in triggers[:8]) and not triggers[-1].pileup
+    assert all(t.pileup for t in triggers[:11] if t.admitted) and not triggers[-1].pileup
 
 
 @test
 def queue_full_rule():
-    # one channel charges 48 periods, so only the 16 entries limit arrivals 10 periods apart
+    # one channel charges 60 periods, so only the 16 entries limit arrivals 10 periods apart
     tl = directed_timeline()
     tl.write(lm.REG_CH_EN, -1, 0x1)
     seg = directed_segment(np.zeros((20000, 12), dtype=np.int64))
