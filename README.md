@@ -25,15 +25,20 @@ Two variants are built from one top: `lh_psd_c` (Linhares-PSD-C, with the classi
 - ADC bus of twelve time-multiplexed channels, decimation by 8 and a 64-tap FIR trigger with
   per-channel thresholds and holdoff, a coincidence window with multiplicity, and pulse marks
   for pile-up.
-- Ring buffers of 4,096 samples per channel under a (64,57) extended Hamming code.
+- Ring buffers of 4,096 samples per channel under a (64,57) extended Hamming code, with a
+  background scrub of the words written since reset.
 - Admission against each window's overwrite deadline, a 16-entry event queue with refusal
   runs, and one overflow record per refused trigger.
 - A radix-2^2 single-path delay feedback 1,024-point FFT with convergent block floating point,
   real split and inverse split, shared by the forward and inverse transforms of every pass.
 - Optimal filter with a check copy of the product, coarse peak search and exact one-point
   refinement of amplitude and delay, and a chi-square.
-- Coefficient store with per-set test-and-hold, APB load protocol and CRC-32 read-back.
-- Triple-voted configuration registers, event and overflow records with CRC-32.
+- Coefficient store under a (64,51) extended BCH code (double-error correcting, triple-error
+  detecting) with a two-cycle decoder, write-back of corrected words, a scrubber that checks
+  each set's CRC-32, per-set test-and-hold, and the APB load protocol with CRC-32 read-back.
+- Triple-voted configuration registers and set state, kept as three copies through
+  synthesis, and event and overflow records with CRC-32.
+- A C register header in `sw/lh_psd_regs.h`.
 
 ## Layout
 
@@ -60,4 +65,36 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 
 ## Measured results
 
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Amplitude error against the double-precision filter, SNR above 20 | 0.3% rms | 0.0026% rms over 138 channels (12 events) | `make test` (`physics`) |
+| Delays equal to the floating-point argmax | 99% of events | 12 of 12 events | `make test` (`physics`) |
+| Cycles per 12-channel event, first window read to last result | 40,000 | 33,763 | `make test` (`cycles`) |
+| Overflow records at Poisson 500 events/s | none | none in 60 triggers per variant | `make test` (`burst_500`) |
+| Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass about 7,270 cycles, each further pass 2,421 cycles | `make test` (`unit-fft`) |
+| Synthesized size of -C with SRAM macros | none | 596,597 cells, 16.5 mm2 | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | 0 ns or more | -80.3 ns (see known issues) | `make synth` |
+
+The acceptance tests at full counts (`make accept`) were not run for these figures.
+
 ## Known issues
+
+- The classifier (lh_class) is not built. Every -C record carries CLASS 15, "class not valid".
+- The -R raw-window selection, payload and trailer are not built. -R records carry no raw windows.
+- The datapath checks are not built: the Parseval checks, the linear check at the coarse peak,
+  the duplicated peak search, neighbour recomputation, chi-square and baseline, and the retry.
+  No record gets "check failed" or "retried", and the upset campaign does not exist yet.
+- The coefficient store's error log and its two registers are not built. CNT_TMR counts the
+  register file's voted copies only, not those of the store and the scheduler.
+- `make synth` misses 64 MHz. The first attempt gave -633.5 ns, set by the unbuffered reset
+  net. With the reset net left to the layout flow the worst slack is -80.3 ns, set by
+  high-fanout nets that are not buffered before placement (the queue-head select of the
+  1,248-bit record descriptor is the worst). Placement and `make pnr` were not run, and the
+  -R variant's figures are not in yet.
+- `make accept` has not been run. A separate 400-event physics run gave delays equal on exactly
+  99.0% of events (four slow-pulse channels one sample off), which is on the limit.
+- Coverage, formal proofs, the gate-level netlist test and the protocol models are not set up.
+- lh_of may hold the split's output for at most 372 cycles per frame. A longer hold would
+  overwrite the reorder buffer, and only a simulation assertion guards it.
+- The GF(2^6) multiplier gate counts in the BCH note are reconstructed by hand from the
+  reference paper's steps, because parts of its formulas were not legible.
