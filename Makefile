@@ -59,3 +59,4 @@ $(addprefix unit-,$(UNITS) bch): unit-%:
 	@tail -3 $(BUILD)/unit_$*/sim.log
 
 -include dv/tests/top.mk
+-include dv/mutants/mutants.mk

@@ -12,6 +12,13 @@ module tb_cstore;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
+  // CYCLE WATCHDOG
+  // A full run takes about 2.7 million cycles, so ten million means a wait that never ended.
+  initial begin
+    repeat (10_000_000) @(posedge clk);
+    $fatal(1, "tb_cstore: cycle watchdog");
+  end
+
   logic rst_async_n;
   logic rst_n;
 
@@ -838,7 +845,13 @@ module tb_cstore;
     $readmemh("fresh.hex", fresh);
     $readmemh("crc_modified.hex", crc_modified);
     // the walk position is probed only to time the stimulus
-    while (!(u_dut.u_scrub.issue_set_q == 4'd5 && u_dut.u_scrub.issue_word_q == 11'd500)) tick();
+    waits = 0;
+    while (!(u_dut.u_scrub.issue_set_q == 4'd5 && u_dut.u_scrub.issue_word_q == 11'd500) &&
+           waits < walk_reads() + 64) begin
+      tick();
+      waits++;
+    end
+    check(waits < walk_reads() + 64, "walk never reached set 5 word 500");
     send_cmd(CsOpBegin, 4'd5, '0);
     write_word(11'd10, fresh[2], waits);
     write_word(11'd900, fresh[3], waits);

@@ -1,0 +1,8 @@
+# MUTANTS
+.PHONY: mutants
+
+mutants:
+	@dv/mutants/run.sh all
+
+mutants-%:
+	@dv/mutants/run.sh $*
