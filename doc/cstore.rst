@@ -3,7 +3,7 @@ Coefficient store
 
 ``lh_cstore`` keeps the 13 coefficient sets behind one arbitrated port. It consists of
 ``lh_cstore_arb`` (port arbiter), ``lh_cstore_mem`` (RAM banks), ``lh_cstore_sets`` (voted set
-state and holds), ``lh_cstore_commit`` (commit sequence with ``lh_cstore_crc``),
+state and holds), ``lh_cstore_commit`` (commit sequence with the shared ``lh_crc32``),
 ``lh_cstore_scrub`` (background walk), the BCH codec (``lh_bch_enc`` and ``lh_bch_dec``), a
 four-entry write buffer and a one-entry write-back register.
 

@@ -3,7 +3,7 @@ Registers and record output
 
 ``lh_out`` holds the APB4 register file and turns record descriptors from the scheduler into
 AXI4-Stream packets. It has four blocks: ``lh_out_regs`` (decode, configuration, counters,
-interrupt and store commands), ``lh_out_fmt`` (record formatter with ``lh_out_crc``), an eight
+interrupt and store commands), ``lh_out_fmt`` (record formatter with the shared ``lh_crc32``), an eight
 word ``lh_fifo`` and ``lh_out_axis`` (registered stream output).
 
 Register file

@@ -5,6 +5,7 @@ rtl/prim/lh_rst_sync.sv
 rtl/prim/lh_tmr_copy.sv
 rtl/prim/lh_tmr_reg.sv
 rtl/prim/lh_fifo.sv
+rtl/prim/lh_crc32.sv
 rtl/prim/lh_ram_1p_model.sv
 rtl/prim/lh_ram_1p.sv
 rtl/prim/lh_ram_2p_model.sv
@@ -53,13 +54,11 @@ rtl/cstore/bch/lh_gf64_mul.sv
 rtl/cstore/lh_cstore.sv
 rtl/cstore/lh_cstore_arb.sv
 rtl/cstore/lh_cstore_commit.sv
-rtl/cstore/lh_cstore_crc.sv
 rtl/cstore/lh_cstore_mem.sv
 rtl/cstore/lh_cstore_scrub.sv
 rtl/cstore/lh_cstore_sets.sv
 rtl/out/lh_out.sv
 rtl/out/lh_out_axis.sv
-rtl/out/lh_out_crc.sv
 rtl/out/lh_out_fmt.sv
 rtl/out/lh_out_regs.sv
 rtl/top/lh_top.sv

@@ -69,7 +69,9 @@ module lh_cstore_commit
   assign wdata_o = PayloadW'(expected_q);
 
   // CRC OF THE READ-BACK
-  lh_cstore_crc u_crc (
+  lh_crc32 #(
+      .DataW(CsCodeW)
+  ) u_crc (
       .crc_i (crc_q),
       .data_i(CsCodeW'(rdata_i)),
       .crc_o (crc_next)

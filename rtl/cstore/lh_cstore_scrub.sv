@@ -72,7 +72,9 @@ module lh_cstore_scrub
   // SET CRC
   assign crc_final = ~crc_q;
 
-  lh_cstore_crc u_crc (
+  lh_crc32 #(
+      .DataW(CsCodeW)
+  ) u_crc (
       .crc_i (crc_q),
       .data_i(CsCodeW'(rdata_i)),
       .crc_o (crc_next)

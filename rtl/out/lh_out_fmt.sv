@@ -89,7 +89,9 @@ module lh_out_fmt
     endcase
   end
 
-  lh_out_crc u_crc (
+  lh_crc32 #(
+      .DataW(32)
+  ) u_crc (
       .crc_i (crc_q),
       .data_i(body_word),
       .crc_o (crc_next)
