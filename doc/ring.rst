@@ -5,7 +5,7 @@ Ring buffers
 channel has its own ``lh_ring_bank``, one ``lh_ram_1p`` of 1,024 words of 64 bits. The packer
 ``lh_ring_pack`` writes the banks, ``lh_ring_pre`` reads the baseline words of a pass, and
 ``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background.
-``lh_ring_enc`` and ``lh_ring_dec`` build and check the code.
+``lh_ring_enc`` and ``lh_ring_dec`` build and check the code, whose construction is in ``lh_ring_code_pkg``.
 
 Writes
 ------

@@ -10,6 +10,7 @@ rtl/prim/lh_ram_1p_model.sv
 rtl/prim/lh_ram_1p.sv
 rtl/prim/lh_ram_2p_model.sv
 rtl/prim/lh_ram_2p.sv
+rtl/ring/lh_ring_code_pkg.sv
 rtl/fft/lh_fft_arith_pkg.sv
 rtl/of/lh_of_pkg.sv
 rtl/cstore/bch/lh_bch_pkg.sv
