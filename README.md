@@ -60,8 +60,11 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | `make test` | unit testbenches, model self-checks and top-level tests at reduced counts |
 | `make elab` | Yosys reads both variants and checks for latches, loops, undriven and multiply driven nets |
 | `make accept` | top-level acceptance tests at full counts |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
+| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step, timed by OpenSTA |
 
-`make test` is the test command that CI runs, after `make lint` and before `make elab`.
+`make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab` and
+`make mutants`.
 
 ## Measured results
 
@@ -74,6 +77,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass about 7,270 cycles, each further pass 2,421 cycles | `make test` (`unit-fft`) |
 | Synthesized size of -C with SRAM macros | none | 596,597 cells, 16.5 mm2 | `make synth` |
 | Worst setup slack at 64 MHz, slow corner, before placement | 0 ns or more | -80.3 ns (see known issues) | `make synth` |
+| Deliberate test bugs caught | 30 of 30 | 30 of 30 | `make mutants` |
 
 The acceptance tests at full counts (`make accept`) were not run for these figures.
 
