@@ -77,7 +77,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass about 7,270 cycles, each further pass 2,421 cycles | `make test` (`unit-fft`) |
 | Synthesized size of -C with SRAM macros | none | 596,597 cells, 16.5 mm2 | `make synth` |
 | Worst setup slack at 64 MHz, slow corner, before placement | 0 ns or more | -80.3 ns (see known issues) | `make synth` |
-| Deliberate test bugs caught | 30 of 30 | 30 of 30 | `make mutants` |
+| Deliberate test bugs caught | all, at most two waived as equivalent | 30 of 30, none waived | `make mutants` |
 
 The acceptance tests at full counts (`make accept`) were not run for these figures.
 
