@@ -100,5 +100,5 @@ The acceptance tests at full counts (`make accept`) were not run for these figur
 - Coverage, formal proofs, the gate-level netlist test and the protocol models are not set up.
 - lh_of may hold the split's output for at most 372 cycles per frame. A longer hold would
   overwrite the reorder buffer, and only a simulation assertion guards it.
-- The GF(2^6) multiplier gate counts in the BCH note are reconstructed by hand from the
+- The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
