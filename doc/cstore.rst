@@ -4,8 +4,9 @@ Coefficient store
 ``lh_cstore`` keeps the 13 coefficient sets behind one arbitrated port. It consists of
 ``lh_cstore_arb`` (port arbiter), ``lh_cstore_mem`` (RAM banks), ``lh_cstore_sets`` (voted set
 state and holds), ``lh_cstore_commit`` (commit sequence with the shared ``lh_crc32``),
-``lh_cstore_scrub`` (background walk), the BCH codec (``lh_bch_enc`` and ``lh_bch_dec``), a
-four-entry write buffer and a one-entry write-back register.
+``lh_cstore_scrub`` (background walk), ``lh_cstore_log`` (error log), the BCH codec
+(``lh_bch_enc`` and ``lh_bch_dec``), a four-entry write buffer and a one-entry write-back
+register.
 
 Array and port
 --------------
@@ -95,6 +96,14 @@ by reset for every live set and cleared by a begin or by the first verdict that 
 After reset every set is therefore invalid until the walk has verified it or a commit has
 passed. On an idle port set ``s`` of a channel becomes valid ``1028 (s + 1) + 5`` cycles after
 reset, and the classifier set after 12,805 cycles.
+
+Error log
+---------
+
+``lh_cstore_log`` registers the decoder verdict with the read's set and word, and the kept CRC
+mismatch verdict from ``lh_cstore_sets``, before it pushes one entry per cycle into an
+eight-entry ``lh_fifo``. A CRC entry that meets a read entry waits in a one-entry hold, and the
+16-bit lost count saturates instead of wrapping.
 
 Set state
 ---------
@@ -186,6 +195,12 @@ count there is exact. A pending write-back still takes the scrubber slot while i
      - set degraded
    * - another valid code word in a set (CRC mismatch only)
      - set degraded, no ``cor_o`` or ``unc_o``
+   * - error log: corrected filter and classifier reads, uncorrectable read
+     - three entries in order, readable 5 cycles after the grant
+   * - error log: CRC mismatch verdict meeting three back-to-back corrected reads
+     - CRC entry after the three read entries
+   * - error log: 11 corrected reads, then 65,600 uncorrectable reads, nothing popped
+     - 8 entries kept, lost count 3, then 65,535
    * - reload of set 5 begun and committed inside its own walk
      - neither degraded nor invalid
    * - begin in the first cycle after reset, slow load over a walk (twice, the second time

@@ -779,14 +779,35 @@ read as zero.
      - RO
      - 0
      - 12:0: set degraded
+   * - 0x340
+     - ERRLOG_DATA
+     - RO
+     - 0
+     - 31: entry present. 29:28: KIND (1 corrected, 2 uncorrectable, 3 set CRC mismatch).
+       19:16: SET. 10:0: WORD. A read removes the entry it returns
+   * - 0x344
+     - ERRLOG_STATUS
+     - RO
+     - 0
+     - 3:0: entries held. 31:16: LOST, entries lost to a full log
 
 Counters wrap. CNT_CS_COR counts reads that corrected a word, so a word read twice before its
 write-back counts twice. CNT_CS_UNC counts reads of uncorrectable words, including every walk
 that reads one. A read of a write-only register returns zero without an error. A clear of an
 IRQ_STATUS bit in the same cycle as a new cause of that bit leaves it set. IRQ_STATUS bit 0 is
-set by event records only. CS_STATUS[7:4] keeps the last loading set when none is loading. The
-error log window, the -R selection registers and the classifier controls are added with the
-units that use them.
+set by event records only. CS_STATUS[7:4] keeps the last loading set when none is loading.
+The -R selection registers and the classifier controls are added with the units that use them.
+
+The store keeps an error log of eight entries. Every store read that corrects a word adds an
+entry of kind 1 and every read of an uncorrectable word one of kind 2, whichever requester
+issued it. A set CRC mismatch found by the walk adds an entry of kind 3 with the set's CRC word
+(1,027, or 463 for set 12), unless the verdict is discarded. Entries are added in the order of
+their verdicts, at most one per cycle, and a read entry is readable from the fifth cycle after
+the grant of its read. A CRC verdict falls one cycle after the walk's read of the CRC word
+returns, and if it meets a read verdict it waits until the first cycle without one. A read of
+ERRLOG_DATA returns the oldest entry and removes it. An entry that finds eight entries held, even
+in the cycle of such a read, is lost and counted in LOST, and so is a CRC entry that meets a
+read verdict while an earlier CRC entry still waits. LOST saturates at 65,535.
 
 Coefficient sets
 ----------------

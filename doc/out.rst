@@ -37,6 +37,9 @@ addition to those of the interface specification:
 
 Reads of the write-only registers CS_CMD and CS_WDATA_HI return zero without an error.
 
+ERRLOG_DATA and ERRLOG_STATUS are read straight from the store's log FIFO. A completed read of
+ERRLOG_DATA pops the entry it returns through ``cs_log_pop_o``, and a refused write pops nothing.
+
 Record path
 -----------
 
@@ -68,11 +71,12 @@ Check                                                      Result
 =========================================================  ================================
 reset values, read-back of every RW register, outputs      pass
 first access phase after reset (read and write)            pass, ``pready_o`` after 2 edges
-PSLVERR: 906 unmapped words, RO writes, partial strobes    pass
+PSLVERR: 904 unmapped words, RO writes, partial strobes    pass
 PSLVERR: every illegal store command of the spec           pass
 CS_WDATA_HI stalled by ``cs_wr_ready_i``                   pass, 4 wait cycles
 4,000 random accesses against random store states          pass
 counters, CNT_TMR under forced copy upsets, IRQ RW1C       pass
 records under five sink patterns, reset mid-record         70 + 89 records, 1 lost at reset
+error log: order, pop on read, empty log, RO writes        pass
 40 records, eager source, ready sink                       1,267 words in 1,267 cycles
 =========================================================  ================================

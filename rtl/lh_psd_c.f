@@ -55,6 +55,7 @@ rtl/cstore/bch/lh_gf64_mul.sv
 rtl/cstore/lh_cstore.sv
 rtl/cstore/lh_cstore_arb.sv
 rtl/cstore/lh_cstore_commit.sv
+rtl/cstore/lh_cstore_log.sv
 rtl/cstore/lh_cstore_mem.sv
 rtl/cstore/lh_cstore_scrub.sv
 rtl/cstore/lh_cstore_sets.sv

@@ -35,6 +35,8 @@
 #define LH_PSD_SET_VALID       0x318u
 #define LH_PSD_SET_LOADING     0x31Cu
 #define LH_PSD_SET_DEGRADED    0x320u
+#define LH_PSD_ERRLOG_DATA     0x340u
+#define LH_PSD_ERRLOG_STATUS   0x344u
 
 /* Identification */
 #define LH_PSD_ID_VALUE               0x4C485344u
@@ -91,6 +93,21 @@
 #define LH_PSD_CH_SET_CRC_WORD        1027u
 #define LH_PSD_CLASS_SET_WORDS        464u
 #define LH_PSD_CLASS_SET_CRC_WORD     463u
+
+/* Store error log */
+#define LH_PSD_ERRLOG_VALID           (1u << 31)
+#define LH_PSD_ERRLOG_KIND_SHIFT      28
+#define LH_PSD_ERRLOG_KIND_MASK       (0x3u << 28)
+#define LH_PSD_ERRLOG_KIND_COR        1u
+#define LH_PSD_ERRLOG_KIND_UNC        2u
+#define LH_PSD_ERRLOG_KIND_CRC        3u
+#define LH_PSD_ERRLOG_SET_SHIFT       16
+#define LH_PSD_ERRLOG_SET_MASK        (0xFu << 16)
+#define LH_PSD_ERRLOG_WORD_SHIFT      0
+#define LH_PSD_ERRLOG_WORD_MASK       (0x7FFu << 0)
+#define LH_PSD_ERRLOG_COUNT_MASK      0xFu
+#define LH_PSD_ERRLOG_LOST_SHIFT      16
+#define LH_PSD_ERRLOG_LOST_MASK       (0xFFFFu << 16)
 
 /* Channel set word fields */
 #define LH_PSD_BIN_RE_H_SHIFT         0

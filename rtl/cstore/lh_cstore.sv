@@ -6,36 +6,41 @@ module lh_cstore
 #(
     parameter lh_variant_e Variant = VariantC
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         rd_req_i,
-    input  lh_cs_addr_t                  rd_addr_i,
-    output logic                         rd_gnt_o,
-    output logic                         rd_valid_o,
-    output logic          [PayloadW-1:0] rd_data_o,
-    output logic                         rd_err_o,
-    input  logic                         cls_req_i,
-    input  lh_cs_addr_t                  cls_addr_i,
-    output logic                         cls_gnt_o,
-    output logic                         cls_valid_o,
-    output logic          [PayloadW-1:0] cls_data_o,
-    output logic                         cls_err_o,
-    input  logic                         hold_req_i,
-    input  logic          [  SetIdW-1:0] hold_set_i,
-    output logic                         hold_done_o,
-    output logic                         hold_ok_o,
-    input  logic                         release_i,
-    input  logic          [  SetIdW-1:0] release_set_i,
-    input  logic                         cmd_valid_i,
-    input  lh_cs_cmd_t                   cmd_i,
-    input  logic                         wr_valid_i,
-    output logic                         wr_ready_o,
-    input  lh_cs_wr_t                    wr_i,
-    output lh_cs_status_t                status_o,
-    output logic                         load_done_o,
-    output logic                         load_fail_o,
-    output logic                         cor_o,
-    output logic                         unc_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           rd_req_i,
+    input  lh_cs_addr_t                    rd_addr_i,
+    output logic                           rd_gnt_o,
+    output logic                           rd_valid_o,
+    output logic          [  PayloadW-1:0] rd_data_o,
+    output logic                           rd_err_o,
+    input  logic                           cls_req_i,
+    input  lh_cs_addr_t                    cls_addr_i,
+    output logic                           cls_gnt_o,
+    output logic                           cls_valid_o,
+    output logic          [  PayloadW-1:0] cls_data_o,
+    output logic                           cls_err_o,
+    input  logic                           hold_req_i,
+    input  logic          [    SetIdW-1:0] hold_set_i,
+    output logic                           hold_done_o,
+    output logic                           hold_ok_o,
+    input  logic                           release_i,
+    input  logic          [    SetIdW-1:0] release_set_i,
+    input  logic                           cmd_valid_i,
+    input  lh_cs_cmd_t                     cmd_i,
+    input  logic                           wr_valid_i,
+    output logic                           wr_ready_o,
+    input  lh_cs_wr_t                      wr_i,
+    output lh_cs_status_t                  status_o,
+    output logic                           load_done_o,
+    output logic                           load_fail_o,
+    output logic                           cor_o,
+    output logic                           unc_o,
+    output logic                           log_valid_o,
+    output lh_cs_log_t                     log_o,
+    input  logic                           log_pop_i,
+    output logic          [ CsLogCntW-1:0] log_count_o,
+    output logic          [CsLogLostW-1:0] log_lost_o
 );
 
   localparam int unsigned WrBufDepth = 4;
@@ -108,6 +113,7 @@ module lh_cstore
   logic scrub_verdict;
   logic [SetIdW-1:0] scrub_verdict_set;
   logic scrub_match;
+  logic scrub_kept;
   logic wback_gnt;
   logic wback_valid_q;
   logic [SetIdW-1:0] wback_set_q;
@@ -194,6 +200,7 @@ module lh_cstore
       .scrub_verdict_i(scrub_verdict),
       .scrub_verdict_set_i(scrub_verdict_set),
       .scrub_match_i(scrub_match),
+      .scrub_kept_o(scrub_kept),
       .loading_set_o(loading_set),
       .status_o(status_o),
       .mismatch_o(sets_mismatch)
@@ -415,6 +422,23 @@ module lh_cstore
   assign cls_err_o = cls_valid_o && dec_unc;
   assign cor_o = cor;
   assign unc_o = unc;
+
+  // ERROR LOG
+  lh_cstore_log u_log (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .read_valid_i(cor || unc),
+      .read_unc_i(unc),
+      .read_set_i(tag_dec_q.set),
+      .read_word_i(tag_dec_q.word),
+      .crc_valid_i(scrub_kept && !scrub_match),
+      .crc_set_i(scrub_verdict_set),
+      .log_valid_o(log_valid_o),
+      .log_o(log_o),
+      .log_pop_i(log_pop_i),
+      .log_count_o(log_count_o),
+      .log_lost_o(log_lost_o)
+  );
 
   // The set state mismatch has no counter port at the top.
   logic unused_signals;

@@ -26,6 +26,7 @@ module lh_cstore_sets
     input  logic                       scrub_verdict_i,
     input  logic          [SetIdW-1:0] scrub_verdict_set_i,
     input  logic                       scrub_match_i,
+    output logic                       scrub_kept_o,
     output logic          [SetIdW-1:0] loading_set_o,
     output lh_cs_status_t              status_o,
     output logic                       mismatch_o
@@ -259,6 +260,7 @@ module lh_cstore_sets
   assign hold_ok_o = hold_ok_q;
   assign loading_set_o = loading_set_q;
   assign mismatch_o = |tmr_mismatch;
+  assign scrub_kept_o = scrub_verdict_i && !scrub_discard;
 
   // ASSERTIONS
   `LH_ASSERT(OneSetLoading, $onehot0(loading_q), clk_i, rst_ni)

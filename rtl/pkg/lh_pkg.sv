@@ -296,6 +296,8 @@ package lh_pkg;
   localparam logic [ApbAddrW-1:0] RegSetValid = 12'h318;
   localparam logic [ApbAddrW-1:0] RegSetLoading = 12'h31C;
   localparam logic [ApbAddrW-1:0] RegSetDegraded = 12'h320;
+  localparam logic [ApbAddrW-1:0] RegErrLogData = 12'h340;
+  localparam logic [ApbAddrW-1:0] RegErrLogStatus = 12'h344;
 
   localparam logic [31:0] IdValue = 32'h4C48_5344;
 
@@ -328,6 +330,23 @@ package lh_pkg;
     logic [NumSets-1:0] loading;
     logic [NumSets-1:0] degraded;
   } lh_cs_status_t;
+
+  // cstore error log
+  localparam int unsigned CsLogDepth = 8;
+  localparam int unsigned CsLogCntW = $clog2(CsLogDepth + 1);
+  localparam int unsigned CsLogLostW = 16;
+
+  typedef enum logic [1:0] {
+    CsLogCor = 2'd1,
+    CsLogUnc = 2'd2,
+    CsLogCrc = 2'd3
+  } lh_cs_log_kind_e;
+
+  typedef struct packed {
+    lh_cs_log_kind_e kind;
+    logic [SetIdW-1:0] set;
+    logic [SetWordW-1:0] word;
+  } lh_cs_log_t;
 
   // HELPERS
   function automatic logic [CsAddrW-1:0] cs_base(input logic [SetIdW-1:0] set);

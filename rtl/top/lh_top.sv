@@ -100,6 +100,11 @@ module lh_top
   logic cs_load_fail;
   logic cs_cor;
   logic cs_unc;
+  logic cs_log_valid;
+  lh_cs_log_t cs_log;
+  logic cs_log_pop;
+  logic [CsLogCntW-1:0] cs_log_count;
+  logic [CsLogLostW-1:0] cs_log_lost;
 
   // The classifier port of the store waits for lh_class.
   logic cls_gnt;
@@ -280,7 +285,12 @@ module lh_top
       .load_done_o(cs_load_done),
       .load_fail_o(cs_load_fail),
       .cor_o(cs_cor),
-      .unc_o(cs_unc)
+      .unc_o(cs_unc),
+      .log_valid_o(cs_log_valid),
+      .log_o(cs_log),
+      .log_pop_i(cs_log_pop),
+      .log_count_o(cs_log_count),
+      .log_lost_o(cs_log_lost)
   );
 
   lh_out #(
@@ -328,6 +338,11 @@ module lh_top
       .ring_unc_i(ring_unc),
       .cs_cor_i(cs_cor),
       .cs_unc_i(cs_unc),
+      .cs_log_valid_i(cs_log_valid),
+      .cs_log_i(cs_log),
+      .cs_log_pop_o(cs_log_pop),
+      .cs_log_count_i(cs_log_count),
+      .cs_log_lost_i(cs_log_lost),
       .retry_i(1'b0),
       .check_fail_i(1'b0)
   );

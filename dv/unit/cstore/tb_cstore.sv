@@ -57,6 +57,11 @@ module tb_cstore;
   logic load_fail;
   logic cor;
   logic unc;
+  logic log_valid;
+  lh_cs_log_t log_entry;
+  logic log_pop = 1'b0;
+  logic [CsLogCntW-1:0] log_count;
+  logic [CsLogLostW-1:0] log_lost;
 
   lh_cstore #(
       .Variant(VariantC)
@@ -90,7 +95,12 @@ module tb_cstore;
       .load_done_o(load_done),
       .load_fail_o(load_fail),
       .cor_o(cor),
-      .unc_o(unc)
+      .unc_o(unc),
+      .log_valid_o(log_valid),
+      .log_o(log_entry),
+      .log_pop_i(log_pop),
+      .log_count_o(log_count),
+      .log_lost_o(log_lost)
   );
 
   // -R instance, checked for the missing classifier set only
@@ -110,6 +120,10 @@ module tb_cstore;
   logic r_load_fail;
   logic r_cor;
   logic r_unc;
+  logic r_log_valid;
+  lh_cs_log_t r_log_entry;
+  logic [CsLogCntW-1:0] r_log_count;
+  logic [CsLogLostW-1:0] r_log_lost;
 
   lh_cstore #(
       .Variant(VariantR)
@@ -143,7 +157,12 @@ module tb_cstore;
       .load_done_o(r_load_done),
       .load_fail_o(r_load_fail),
       .cor_o(r_cor),
-      .unc_o(r_unc)
+      .unc_o(r_unc),
+      .log_valid_o(r_log_valid),
+      .log_o(r_log_entry),
+      .log_pop_i(1'b0),
+      .log_count_o(r_log_count),
+      .log_lost_o(r_log_lost)
   );
 
   // standalone arbiter for the scrubber slot
@@ -277,6 +296,7 @@ module tb_cstore;
       if (unc) unc_count++;
       if (cor) cor_count++;
       check(!(cor && unc), "cor_o and unc_o in one cycle");
+      if (r_log_valid) check(r_log_entry.set < SetIdW'(ClassSet), "-R logged the classifier set");
     end
   end
 
@@ -1065,6 +1085,9 @@ module tb_cstore;
     run_walk_reload_checks();
     run_reset_reload_checks();
 
+    // ERROR LOG
+    run_log_checks();
+
     $display("tb_cstore: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_cstore: FAIL");
     $display("tb_cstore: PASS");
@@ -1499,6 +1522,209 @@ module tb_cstore;
         "random: %0d holds, %0d refused, %0d begins, %0d with a hold, %0d+%0d commits, %0d pending, %0d verified by the walk",
         holds_ok, holds_refused, begins, same_cycle, commits_good, commits_bad, begins_pending,
         scrub_validations);
+  endtask
+
+  // ERROR LOG
+  lh_cs_log_t log_expect[$];
+
+  function automatic lh_cs_log_t log_item(input lh_cs_log_kind_e kind, input int set,
+                                          input int word);
+    lh_cs_log_t item;
+    item.kind = kind;
+    item.set  = SetIdW'(set);
+    item.word = SetWordW'(word);
+    return item;
+  endfunction
+
+  task automatic log_pop_entry(output bit valid, output lh_cs_log_t item);
+    tick();
+    settle();
+    valid = log_valid;
+    item = log_entry;
+    log_pop = log_valid;
+    tick();
+    log_pop = 1'b0;
+  endtask
+
+  // pops every held entry and compares it with the expected queue, in order
+  task automatic log_drain(input string what);
+    bit valid;
+    lh_cs_log_t item;
+    lh_cs_log_t want;
+    int popped = 0;
+    repeat (8) tick();
+    settle();
+    check(int'(log_count) == log_expect.size(), $sformatf(
+          "%s: log holds %0d entries, expected %0d", what, log_count, log_expect.size()));
+    while (log_expect.size() != 0) begin
+      want = log_expect.pop_front();
+      log_pop_entry(valid, item);
+      check(valid && item == want, $sformatf(
+            "%s: log entry %0d is %0b kind %0d set %0d word %0d, expected kind %0d set %0d word %0d",
+            what,
+            popped,
+            valid,
+            item.kind,
+            item.set,
+            item.word,
+            want.kind,
+            want.set,
+            want.word
+            ));
+      popped++;
+    end
+    settle();
+    check(!log_valid && log_count == '0, $sformatf("%s: log not empty after the drain", what));
+  endtask
+
+  // returns in the cycle the walk is granted the given word
+  task automatic wait_scrub_grant(input int set, input int word);
+    int waits = 0;
+    do begin
+      tick();
+      settle();
+      waits++;
+    end while (!(u_dut.scrub_gnt && int'(u_dut.scrub_set) == set &&
+                 int'(u_dut.scrub_word) == word) && waits < 4 * walk_reads());
+    check(waits < 4 * walk_reads(), $sformatf("walk never read set %0d word %0d", set, word));
+  endtask
+
+  task automatic wait_scrub_any();
+    do begin
+      tick();
+      settle();
+    end while (!u_dut.scrub_gnt);
+  endtask
+
+  task automatic run_log_checks();
+    bit ok;
+
+    // reset values
+    load_all_sets();
+    wait_scrub_any();
+    tick();
+    scrub_pause(1'b1);
+    repeat (8) tick();
+    settle();
+    check(!log_valid && log_count == '0 && log_lost == '0, "log not empty after reset and loads");
+
+    // one entry per verdict kind, in read order
+    flip(3, 10, 7);
+    tick();
+    rd_req = 1'b1;
+    rd_addr.set = 4'd3;
+    rd_addr.word = 11'd10;
+    settle();
+    check(rd_gnt, "log read not granted at once");
+    for (int k = 1; k <= 5; k++) begin
+      tick();
+      rd_req = 1'b0;
+      settle();
+      check(log_valid == (k == 5), $sformatf(
+            "log valid %0b %0d cycles after the grant", log_valid, k));
+    end
+    log_expect.push_back(log_item(CsLogCor, 3, 10));
+    flip(12, 20, 0);
+    flip(12, 20, 63);
+    classifier_read(12, 20);
+    repeat (CsRdLatency + 1) tick();
+    log_expect.push_back(log_item(CsLogCor, 12, 20));
+    flip(7, 30, 1);
+    flip(7, 30, 22);
+    flip(7, 30, 50);
+    expect_err = 1'b1;
+    rd_pending_unknown = 1'b1;
+    filter_read(7, 30);
+    repeat (CsRdLatency + 1) tick();
+    expect_err = 1'b0;
+    rd_pending_unknown = 1'b0;
+    log_expect.push_back(log_item(CsLogUnc, 7, 30));
+    flip(7, 30, 1);
+    flip(7, 30, 22);
+    flip(7, 30, 50);
+    log_drain("one of each read verdict");
+    check(peek(3, 10) == code_a[10] && peek(12, 20) == code_cls[20], "log reads not written back");
+    check(log_lost == '0, "entries lost with a short log");
+
+    // A set CRC verdict that meets corrected reads in the same cycle is logged after them. The
+    // three reads are granted right after the walk's read of the set 6 CRC word, so the first
+    // decodes in the cycle of the verdict.
+    reload(7, crc_ref[0], ok);
+    check(ok && !status.degraded[7], "reload of set 7 after the log checks");
+    scrub_pause(1'b0);
+    wait_scrub_grant(6, 0);
+    flip_mask(6, 700, changed_mask[0]);
+    wait_scrub_grant(6, WordChCrc);
+    tick();
+    flip(3, 40, 3);
+    flip(3, 41, 4);
+    flip(3, 42, 5);
+    rd_req = 1'b1;
+    for (int w = 40; w < 43; w++) begin
+      rd_addr.set  = 4'd3;
+      rd_addr.word = SetWordW'(w);
+      settle();
+      check(rd_gnt, "filter read next to the CRC verdict not granted at once");
+      tick();
+    end
+    rd_req = 1'b0;
+
+    // The walk is paused only in the cycle after a grant, because its request must not drop
+    // while it waits.
+    wait_scrub_any();
+    tick();
+    scrub_pause(1'b1);
+    repeat (CsRdLatency + 1) tick();
+    log_expect.push_back(log_item(CsLogCor, 3, 40));
+    log_expect.push_back(log_item(CsLogCor, 3, 41));
+    log_expect.push_back(log_item(CsLogCor, 3, 42));
+    log_expect.push_back(log_item(CsLogCrc, 6, WordChCrc));
+    log_drain("CRC verdict behind corrected reads");
+    check(status.degraded[6], "set 6 not degraded by its CRC verdict");
+    flip_mask(6, 700, changed_mask[0]);
+    reload(6, crc_ref[0], ok);
+    check(ok && !status.degraded[6], "reload of set 6 after the log checks");
+
+    // eight entries kept, the rest counted as lost
+    for (int w = 100; w < 111; w++) begin
+      flip(3, w, w % CsCodeW);
+      filter_read(3, w);
+      repeat (CsRdLatency + 1) tick();
+      if (w < 108) log_expect.push_back(log_item(CsLogCor, 3, w));
+    end
+    repeat (8) tick();
+    settle();
+    check(log_count == CsLogCntW'(8) && log_lost == CsLogLostW'(3), $sformatf(
+          "full log: %0d held, %0d lost, expected 8 and 3", log_count, log_lost));
+    log_drain("full log");
+    check(log_lost == CsLogLostW'(3), "lost count changed by reads of the log");
+
+    // the lost count saturates
+    flip(9, 5, 2);
+    flip(9, 5, 33);
+    flip(9, 5, 60);
+    expect_err = 1'b1;
+    rd_pending_unknown = 1'b1;
+    for (int n = 0; n < 65600; n++) begin
+      filter_read(9, 5);
+    end
+    repeat (CsRdLatency + 1) tick();
+    expect_err = 1'b0;
+    rd_pending_unknown = 1'b0;
+    settle();
+    check(log_count == CsLogCntW'(8) && log_lost == '1, $sformatf(
+          "lost count %0d after 65600 uncorrectable reads, expected 65535", log_lost));
+    for (int n = 0; n < 8; n++) log_expect.push_back(log_item(CsLogUnc, 9, 5));
+    log_drain("saturated log");
+    check(log_lost == '1, "saturated lost count moved");
+    flip(9, 5, 2);
+    flip(9, 5, 33);
+    flip(9, 5, 60);
+
+    // reset clears the log
+    reset_dut();
+    settle();
+    check(!log_valid && log_count == '0 && log_lost == '0, "log not cleared by reset");
   endtask
 
 endmodule

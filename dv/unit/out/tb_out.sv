@@ -69,6 +69,11 @@ module tb_out;
   logic cs_unc;
   logic retry;
   logic check_fail;
+  logic cs_log_valid = 1'b0;
+  lh_cs_log_t cs_log = '0;
+  logic cs_log_pop;
+  logic [CsLogCntW-1:0] cs_log_count = '0;
+  logic [CsLogLostW-1:0] cs_log_lost = '0;
 
   // unused outputs of the -R instance
   logic [31:0] r_tdata;
@@ -84,6 +89,7 @@ module tb_out;
   lh_cs_cmd_t r_cmd;
   logic r_wr_valid;
   lh_cs_wr_t r_wr;
+  logic r_log_pop;
 
   lh_ch_result_t idle_ch[NumCh];
   assign idle_ch = '{default: '0};
@@ -133,6 +139,11 @@ module tb_out;
       .ring_unc_i(ring_unc),
       .cs_cor_i(cs_cor),
       .cs_unc_i(cs_unc),
+      .cs_log_valid_i(cs_log_valid),
+      .cs_log_i(cs_log),
+      .cs_log_pop_o(cs_log_pop),
+      .cs_log_count_i(cs_log_count),
+      .cs_log_lost_i(cs_log_lost),
       .retry_i(retry),
       .check_fail_i(check_fail)
   );
@@ -182,6 +193,11 @@ module tb_out;
       .ring_unc_i(1'b0),
       .cs_cor_i(1'b0),
       .cs_unc_i(1'b0),
+      .cs_log_valid_i(1'b0),
+      .cs_log_i('0),
+      .cs_log_pop_o(r_log_pop),
+      .cs_log_count_i('0),
+      .cs_log_lost_i('0),
       .retry_i(1'b0),
       .check_fail_i(1'b0)
   );
@@ -247,6 +263,8 @@ module tb_out;
     map[12'h318] = '{AccRo, 32'h0000_1FFF, 32'h0};
     map[12'h31C] = '{AccRo, 32'h0000_1FFF, 32'h0};
     map[12'h320] = '{AccRo, 32'h0000_1FFF, 32'h0};
+    map[12'h340] = '{AccRo, 32'hB00F_07FF, 32'h0};
+    map[12'h344] = '{AccRo, 32'hFFFF_000F, 32'h0};
   endfunction
 
   function automatic void model_reset();
@@ -271,6 +289,8 @@ module tb_out;
       12'h318: return {19'b0, cs_status.valid};
       12'h31C: return {19'b0, cs_status.loading};
       12'h320: return {19'b0, cs_status.degraded};
+      12'h340: return log_head_word();
+      12'h344: return {cs_log_lost, 12'b0, 4'(log_src.size())};
       default: return model[a];
     endcase
   endfunction
@@ -358,6 +378,48 @@ module tb_out;
     for (int k = 0; k < 64; k++) ok &= (fir_tap[k] == model[12'h100+4*k][15:0]);
     check(ok, {what, ": configuration outputs differ from the register model"});
   endtask
+
+  // ERROR LOG SOURCE
+  // Stands in for the store's log FIFO. Entries are queued by the testbench and leave only on a
+  // pop from the register file.
+  lh_cs_log_t log_src[$];
+  int log_pops = 0;
+
+  function automatic logic [31:0] log_head_word();
+    logic [31:0] word = '0;
+    if (log_src.size() != 0) begin
+      word[31] = 1'b1;
+      word[29:28] = log_src[0].kind;
+      word[19:16] = log_src[0].set;
+      word[10:0] = log_src[0].word;
+    end
+    return word;
+  endfunction
+
+  function automatic void log_src_drive();
+    cs_log_valid = (log_src.size() != 0);
+    cs_log = (log_src.size() != 0) ? log_src[0] : '0;
+    cs_log_count = CsLogCntW'(log_src.size());
+  endfunction
+
+  function automatic void log_src_push(input lh_cs_log_kind_e kind, input int set, input int word);
+    lh_cs_log_t item;
+    item.kind = kind;
+    item.set  = SetIdW'(set);
+    item.word = SetWordW'(word);
+    log_src.push_back(item);
+    log_src_drive();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cs_log_pop) begin
+      check(log_src.size() != 0, "log pop with no entry held");
+      if (log_src.size() != 0) void'(log_src.pop_front());
+      log_pops++;
+    end
+    check(!r_log_pop, "-R popped an empty log");
+    #1 log_src_drive();
+  end
 
   // STORE COMMAND MONITOR
   int cmd_count = 0;
@@ -576,6 +638,9 @@ module tb_out;
     // RECORDS
     run_record_checks();
 
+    // ERROR LOG
+    run_log_checks();
+
     $fclose(fd);
     $display("tb_out: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_out: FAIL");
@@ -782,6 +847,8 @@ module tb_out;
     foreach (map[a]) keys.push_back(a);
     random_ready = 1'b1;
     for (int n = 0; n < 4000; n++) begin
+      int pops;
+      int held;
       int a;
       logic write;
       logic [31:0] data;
@@ -809,9 +876,19 @@ module tb_out;
           4 * $urandom_range(0, 1023);
       if ($urandom_range(0, 3) == 0) a = ($urandom_range(0, 1) == 0) ? 12'h300 : 12'h30C;
       if ($urandom_range(0, 9) == 0) a = 12'h304;
+      if ($urandom_range(0, 9) == 0) a = 12'h340;
       write = ($urandom_range(0, 1) == 0);
-      strb  = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
-      data  = $urandom();
+
+      // error log entries and lost count offered by the store
+      if ($urandom_range(0, 2) == 0 && log_src.size() < 8) begin
+        log_src_push(lh_cs_log_kind_e'($urandom_range(1, 3)), $urandom_range(0, 12), $urandom_range(
+                     0, 2047));
+      end
+      if ($urandom_range(0, 19) == 0) cs_log_lost = 16'($urandom());
+      pops = log_pops;
+      held = log_src.size();
+      strb = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
+      data = $urandom();
       if (a == 12'h300) data = {22'b0, 2'($urandom_range(0, 3)), 4'b0, 4'($urandom_range(0, 15))};
       if (a == 12'h304) data = $urandom_range(0, 1100);
 
@@ -841,6 +918,8 @@ module tb_out;
         check(rd == want, $sformatf("random read 0x%03x = %08x, expected %08x", a, rd, want));
       check(cmd_count == cmds + int'(write && a == 12'h300 && !want_err),
             "store command issued against the legality rules");
+      check(log_pops == pops + int'(!write && a == 12'h340 && held != 0), $sformatf(
+            "random %s 0x%03x: %0d log pops", write ? "write" : "read", a, log_pops - pops));
       check(wr_count == writes + int'(write && a == 12'h30C && !want_err),
             "word write issued against the legality rules");
       if (write && !want_err) begin
@@ -866,6 +945,9 @@ module tb_out;
     random_ready = 1'b0;
     cs_wr_ready = 1'b1;
     cs_status = '0;
+    log_src.delete();
+    cs_log_lost = '0;
+    log_src_drive();
     check_all_registers("after random accesses");
     check_config_outputs("after random accesses");
     check(counts["store"] > 50 && counts["store refused"] > 50, "random store accesses too few");
@@ -1090,6 +1172,49 @@ module tb_out;
       $display("throughput: %0d records, %0d words in %0d cycles", perf_records, words_taken,
                busy_cycles + 1);
     end
+  endtask
+
+  task automatic run_log_checks();
+    logic [31:0] data;
+    int pops;
+
+    // reset values with an empty log
+    rst_async_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_async_n = 1'b1;
+    while (!rst_n) @(negedge clk);
+    expect_read(12'h340, "ERRLOG_DATA after reset");
+    expect_read(12'h344, "ERRLOG_STATUS after reset");
+
+    // entries leave in order, one per read of ERRLOG_DATA
+    log_src_push(CsLogCor, 5, 12'h123);
+    log_src_push(CsLogUnc, 12, 1027);
+    log_src_push(CsLogCrc, 0, 12'h7FF);
+    cs_log_lost = 16'hBEEF;
+    pops = log_pops;
+    apb_read(12'h344, data, err);
+    check(!err && data == 32'hBEEF_0003, $sformatf("ERRLOG_STATUS reads %08x", data));
+    apb_read(12'h344, data, err);
+    check(log_pops == pops, "ERRLOG_STATUS read popped the log");
+    expect_write(12'h340, 32'hFFFF_FFFF, 1'b1, "ERRLOG_DATA write");
+    expect_write(12'h344, 32'hFFFF_FFFF, 1'b1, "ERRLOG_STATUS write");
+    check(log_pops == pops, "a refused write popped the log");
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'h9005_0123, $sformatf("first log entry %08x", data));
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'hA00C_0403, $sformatf("second log entry %08x", data));
+    apb_read(12'h344, data, err);
+    check(!err && data == 32'hBEEF_0001, $sformatf("ERRLOG_STATUS after two pops %08x", data));
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'hB000_07FF, $sformatf("third log entry %08x", data));
+    check(log_pops == pops + 3, $sformatf("%0d pops for three entries", log_pops - pops));
+
+    // an empty log reads as zero and is not popped
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'h0, $sformatf("empty log reads %08x", data));
+    check(log_pops == pops + 3, "read of an empty log popped");
+    cs_log_lost = '0;
+    log_src_drive();
   endtask
 
 endmodule
