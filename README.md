@@ -35,7 +35,8 @@ Two variants are built from one top: `lh_psd_c` (Linhares-PSD-C, with the classi
   refinement of amplitude and delay, and a chi-square.
 - Coefficient store under a (64,51) extended BCH code (double-error correcting, triple-error
   detecting) with a two-cycle decoder, write-back of corrected words, a scrubber that checks
-  each set's CRC-32, per-set test-and-hold, and the APB load protocol with CRC-32 read-back.
+  each set's CRC-32, an error log read over APB, per-set test-and-hold, and the APB load
+  protocol with CRC-32 read-back.
 - Triple-voted configuration registers and set state, kept as three copies through
   synthesis, and event and overflow records with CRC-32.
 - A C register header in `sw/lh_psd_regs.h`.
@@ -88,8 +89,8 @@ The acceptance tests at full counts (`make accept`) were not run for these figur
 - The datapath checks are not built: the Parseval checks, the linear check at the coarse peak,
   the duplicated peak search, neighbour recomputation, chi-square and baseline, and the retry.
   No record gets "check failed" or "retried", and the upset campaign does not exist yet.
-- The coefficient store's error log and its two registers are not built. CNT_TMR counts the
-  register file's voted copies only, not those of the store and the scheduler.
+- Ring double errors are counted but not entered in an error log. CNT_TMR counts the register
+  file's voted copies only, not those of the store and the scheduler.
 - `make synth` misses 64 MHz. The first attempt gave -633.5 ns, set by the unbuffered reset
   net. With the reset net left to the layout flow the worst slack is -80.3 ns, set by
   high-fanout nets that are not buffered before placement (the queue-head select of the
