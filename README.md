@@ -76,11 +76,13 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Cycles per 12-channel event, first window read to last result | 40,000 | 33,763 | `make test` (`cycles`) |
 | Overflow records at Poisson 500 events/s | none | none in 60 triggers per variant | `make test` (`burst_500`) |
 | Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass about 7,270 cycles, each further pass 2,421 cycles | `make test` (`unit-fft`) |
-| Synthesized size of -C with SRAM macros | none | 596,597 cells, 16.5 mm2 | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | 0 ns or more | -80.3 ns (see known issues) | `make synth` |
+| Synthesized size with SRAM macros | none | -C: 603,295 cells, 16.5 mm2. -R: 603,205 cells, 16.5 mm2 | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement, unbuffered | 0 ns or more | -C: -64.4 ns. -R: -68.7 ns | `make synth` |
+| The same with high-fanout nets buffered | 0 ns or more | -C: -37.2 ns. -R: -37.3 ns | `make synth` |
 | Deliberate test bugs caught | all, at most two waived as equivalent | 30 of 30, none waived | `make mutants` |
 
-The acceptance tests at full counts (`make accept`) were not run for these figures.
+The acceptance tests at full counts (`make accept`) were not run for these figures. The
+synthesis figures were measured before the coefficient store's error log was added.
 
 ## Known issues
 
@@ -92,10 +94,10 @@ The acceptance tests at full counts (`make accept`) were not run for these figur
 - Ring double errors are counted but not entered in an error log. CNT_TMR counts the register
   file's voted copies only, not those of the store and the scheduler.
 - `make synth` misses 64 MHz. The first attempt gave -633.5 ns, set by the unbuffered reset
-  net. With the reset net left to the layout flow the worst slack is -80.3 ns, set by
-  high-fanout nets that are not buffered before placement (the queue-head select of the
-  1,248-bit record descriptor is the worst). Placement and `make pnr` were not run, and the
-  -R variant's figures are not in yet.
+  net. With the reset net left to the layout flow, the unbuffered worst slack is set by
+  high-fanout nets (the queue-head select of the 1,248-bit record descriptor is the worst).
+  With those nets buffered the worst path is the read of a flop-built delay line in the FFT's
+  second normalizer (-37.2 ns in -C, -37.3 ns in -R). Placement and `make pnr` were not run.
 - `make accept` has not been run. A separate 400-event physics run gave delays equal on exactly
   99.0% of events (four slow-pulse channels one sample off), which is on the limit.
 - Coverage, formal proofs, the gate-level netlist test and the protocol models are not set up.
