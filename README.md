@@ -100,7 +100,7 @@ synthesis figures were measured before the coefficient store's error log was add
   second normalizer (-37.2 ns in -C, -37.3 ns in -R). Placement and `make pnr` were not run.
 - `make accept` has not been run. A separate 400-event physics run gave delays equal on exactly
   99.0% of events (four slow-pulse channels one sample off), which is on the limit.
-- Coverage, formal proofs, the gate-level netlist test and the protocol models are not set up.
+- Coverage, formal proofs and the gate-level netlist test are not set up.
 - lh_of may hold the split's output for at most 372 cycles per frame. A longer hold would
   overwrite the reorder buffer, and only a simulation assertion guards it.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
