@@ -62,7 +62,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | `make elab` | Yosys reads both variants and checks for latches, loops, undriven and multiply driven nets |
 | `make accept` | top-level acceptance tests at full counts |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
-| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step, timed by OpenSTA |
+| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step, timed with OpenSTA inside OpenROAD |
 
 `make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab` and
 `make mutants`.
