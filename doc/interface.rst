@@ -835,7 +835,7 @@ The set's CRC-32 (the same CRC as the records) runs over the payloads of words 0
 order, each payload zero-extended to 64 bits and taken as eight bytes, least significant byte
 first. ``H_EXP``, ``J_EXP`` and ``NORM_E`` must lie in -64 to 64, which keeps every exponent of
 the filter within 8 bits. The classifier set has 464 words, its CRC in word 463, and its
-contents are specified with the classifier.
+contents are given under Classifier.
 
 A set is meant to hold ``H(k) = conj(S(k)) / J(k) / norm`` for the channel's pulse template
 ``S`` and noise power ``J``, scaled so that ``y`` at the true delay equals the pulse amplitude,
@@ -867,6 +867,87 @@ These accesses complete with PSLVERR and change nothing:
   is 1 or while COMMIT_BUSY is 1;
 * a begin or commit of a set above 12, or of set 12 in -R;
 * a CS_CMD write with OP 0 or 3, and a CS_WDATA_HI write while COMMIT_BUSY is 1.
+
+Classifier
+----------
+
+In -C every event record is classified by a 48-32-16-4 network with INT8 weights and 32-bit
+accumulators. The classifier takes event descriptors from the scheduler in sequence order and
+passes overflow records through unchanged. For an event it takes the classifier set (set 12)
+with a test-and-hold, as a pass does with a channel set, and keeps it until the class is
+known. If the hold fails, CLASS is 15 and no inference runs. CLASS is also 15 if a read of the
+set during the inference returns an uncorrectable word or the set is marked degraded before
+the inference ends. The inference reads each word it needs from the store once and runs one
+multiply-accumulate per cycle, about 2,200 cycles per event.
+
+Features
+~~~~~~~~
+
+Input ``i = 4c + f`` of the network is feature ``f`` of channel ``c`` as the record carries
+it: ``f = 0`` AMP (signed), 1 CHI2 (unsigned), 2 DELAY (signed), 3 BASELINE (signed). A
+channel without a pass contributes its zero fields. Each input has a code word in the set
+with a signed 34-bit ``OFFSET``, a 5-bit ``SHIFT`` and a ``MODE`` bit. With ``v`` the feature
+as an exact integer and ``d = v - OFFSET``:
+
+.. code-block:: text
+
+   affine (MODE 0):       code = sat(rhe(d, SHIFT), 8)
+   logarithmic (MODE 1):  L    = 0                    if d <= 0
+                               = 8 (p + 1) + m        otherwise
+                          code = sat(L - 128, 8)
+
+where ``p`` is the position of the leading one of ``d`` (bit length minus one) and ``m`` the
+three bits of ``d`` just below it (bits ``p-1 .. p-3``, taken as zero below bit 0). The
+logarithmic code ignores ``SHIFT``. The floating-point network that a set is trained from uses
+the same codes before rounding, clamped to -128 and 127: ``d / 2^SHIFT`` for an affine input,
+and ``8 (p + 1 + d / 2^p - 1) - 128`` for a logarithmic one with ``d > 0`` (-128 otherwise). The
+integer code is the first rounded to nearest and the second truncated.
+
+Layers
+~~~~~~
+
+.. code-block:: text
+
+   a0[i]  = code[i]                                            i = 0 .. 47
+   acc1[j] = B1[j] + sum over i of W1[j][i] * a0[i]            j = 0 .. 31
+   a1[j]  = min(rhe(max(acc1[j], 0), S1), 127)
+   acc2[j] = B2[j] + sum over i of W2[j][i] * a1[i]            j = 0 .. 15, i = 0 .. 31
+   a2[j]  = min(rhe(max(acc2[j], 0), S2), 127)
+   acc3[j] = B3[j] + sum over i of W3[j][i] * a2[i]            j = 0 .. 3,  i = 0 .. 15
+   CLASS  = the smallest j with the largest acc3[j]
+
+Weights are signed 8-bit, biases signed 32-bit, and every accumulator is 32 bits two's
+complement and wraps, so the order of the sums does not matter. ``S1`` and ``S2`` are 0 to 31.
+
+Classifier set
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Word
+     - Payload
+   * - 0 .. 47
+     - code of input i: 33:0 ``OFFSET`` (signed), 38:34 ``SHIFT``, 40 ``MODE``
+   * - 48 .. 79
+     - 31:0 ``B1[j]``
+   * - 80 .. 95
+     - 31:0 ``B2[j]``
+   * - 96 .. 99
+     - 31:0 ``B3[j]``
+   * - 100
+     - 4:0 ``S1``, 12:8 ``S2``
+   * - 101 .. 452
+     - the 2,112 weights, six per word: weight ``n`` in word ``101 + floor(n / 6)``, bits
+       ``8 (n mod 6) + 7 .. 8 (n mod 6)``. ``W1[j][i]`` is ``n = 48 j + i``, ``W2[j][i]`` is
+       ``n = 1536 + 32 j + i`` and ``W3[j][i]`` is ``n = 2048 + 16 j + i``
+   * - 453 .. 462
+     - not read; written as zero
+   * - 463
+     - stored CRC-32 over the payloads of words 0 to 462, as for a channel set
+
+Unused payload bits are not read and should be written as zero.
 
 Shared resources
 ----------------

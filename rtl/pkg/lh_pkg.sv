@@ -85,6 +85,24 @@ package lh_pkg;
   localparam int unsigned NormW = 24;
   localparam int unsigned CsRdLatency = 3;  // grant to read data
 
+  // CLASSIFIER
+  localparam int unsigned ClassIn = 48;  // four features of every channel
+  localparam int unsigned ClassHid1 = 32;
+  localparam int unsigned ClassHid2 = 16;
+  localparam int unsigned ClassOut = 4;
+  localparam int unsigned ClassWeights = 2112;
+  localparam int unsigned ClassWeightsPerWord = 6;
+  localparam int unsigned ClassAccW = 32;
+  localparam int unsigned ClassCodeW = 8;
+  localparam int unsigned ClassOffsetW = 34;
+  localparam int unsigned ClassShiftW = 5;
+  localparam int unsigned WordClassCode = 0;  // 48 input code words
+  localparam int unsigned WordClassBias1 = 48;
+  localparam int unsigned WordClassBias2 = 80;
+  localparam int unsigned WordClassBias3 = 96;
+  localparam int unsigned WordClassShift = 100;
+  localparam int unsigned WordClassWeight = 101;  // 352 words of six weights
+
   // RESULTS
   localparam int unsigned AmpW = 32;
   localparam int unsigned Chi2W = 32;
@@ -167,6 +185,7 @@ package lh_pkg;
     logic signed [SampleW-1:0] baseline;
     logic sat;
     logic uncorr;
+    logic check_fail;  // baseline or subtraction copies disagree
   } lh_pass_stat_t;
 
   // lh_ring to lh_fft, two window samples (one complex input) per beat
@@ -206,6 +225,13 @@ package lh_pkg;
     logic signed [FftW-1:0] y_odd;
     logic signed [ExpW-1:0] exp;
   } lh_ysmp_t;
+
+  // lh_fft to lh_of, energy verdicts of one pass after its last inverse output
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic fwd_fail;
+    logic inv_fail;
+  } lh_fft_chk_t;
 
   // lh_of to lh_sched
   typedef struct packed {
