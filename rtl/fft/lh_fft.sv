@@ -28,7 +28,8 @@ module lh_fft
   logic inv_read;
   logic signed [FftW-1:0] inv_re, inv_im;
   lh_fft_tag_t inv_tag;
-  logic split_start;
+  logic split_written;
+  logic split_release;
   logic signed [FftW-1:0] pipe_re, pipe_im;
   lh_fft_tag_t pipe_tag;
   logic signed [FftW-1:0] fwd_re, fwd_im;
@@ -46,7 +47,8 @@ module lh_fft
       .inv_re_i(inv_re),
       .inv_im_i(inv_im),
       .inv_tag_i(inv_tag),
-      .split_start_i(split_start),
+      .written_i(split_written),
+      .release_i(split_release),
       .pipe_re_o(pipe_re),
       .pipe_im_o(pipe_im),
       .pipe_tag_o(pipe_tag)
@@ -78,7 +80,8 @@ module lh_fft
       .xbin_valid_o(xbin_valid_o),
       .xbin_ready_i(xbin_ready_i),
       .xbin_o(xbin_o),
-      .start_o(split_start)
+      .written_o(split_written),
+      .release_o(split_release)
   );
 
   // INVERSE SPLIT

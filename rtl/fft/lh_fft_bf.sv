@@ -21,16 +21,16 @@ module lh_fft_bf
 );
 
   localparam int unsigned HalfBit = $clog2(Delay);
-  localparam int unsigned LineW = 2 * OutW + TagW;
+  localparam int unsigned LineW = 2 * OutW;
 
   typedef struct packed {
     logic signed [OutW-1:0] re;
     logic signed [OutW-1:0] im;
-    lh_fft_tag_t tag;
   } line_word_t;
 
   line_word_t line_in;
   line_word_t line_out;
+  lh_fft_tag_t line_tag;
   logic butterfly;
   logic signed [OutW-1:0] in_re;
   logic signed [OutW-1:0] in_im;
@@ -46,10 +46,12 @@ module lh_fft_bf
       .Depth(Delay),
       .Width(LineW)
   ) u_line (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_i  (line_in),
-      .out_o (line_out)
+      .in_i(line_in),
+      .in_tag_i(in_tag_i),
+      .out_o(line_out),
+      .out_tag_o(line_tag)
   );
 
   // BUTTERFLY
@@ -62,7 +64,6 @@ module lh_fft_bf
   assign sum_im = line_out.im + in_im;
 
   always_comb begin
-    line_in.tag = in_tag_i;
     if (butterfly) begin
       line_in.re = line_out.re - in_re;
       line_in.im = line_out.im - in_im;
@@ -74,7 +75,7 @@ module lh_fft_bf
 
   // OUTPUT
   if (Rotate && HalfBit > 0) begin : g_rotate
-    assign rotate = line_out.tag.idx[HalfBit] && line_out.tag.idx[HalfBit-1];
+    assign rotate = line_tag.idx[HalfBit] && line_tag.idx[HalfBit-1];
   end else begin : g_plain
     assign rotate = 1'b0;
   end
@@ -83,7 +84,7 @@ module lh_fft_bf
     if (!rst_ni) begin
       out_tag_q <= '0;
     end else begin
-      out_tag_q <= line_out.tag;
+      out_tag_q <= line_tag;
     end
   end
 
@@ -101,8 +102,8 @@ module lh_fft_bf
   assign out_im_o  = out_im_q;
   assign out_tag_o = out_tag_q;
 
-  `LH_ASSERT(BfPartnerValid, butterfly |-> line_out.tag.valid, clk_i, rst_ni)
-  `LH_ASSERT(BfPartnerIndex, butterfly |-> (line_out.tag.idx == (in_tag_i.idx - FftLogN'(Delay))),
+  `LH_ASSERT(BfPartnerValid, butterfly |-> line_tag.valid, clk_i, rst_ni)
+  `LH_ASSERT(BfPartnerIndex, butterfly |-> (line_tag.idx == (in_tag_i.idx - FftLogN'(Delay))),
              clk_i, rst_ni)
 
 endmodule

@@ -1,36 +1,25 @@
-// Free-running delay line, in flops when small and in a two-port RAM otherwise.
+// Free-running delay line for sample parts, with the stream tag rebuilt beside it.
 `include "lh_assert.svh"
 
-module lh_fft_delay #(
-    parameter int unsigned Depth   = 4,
-    parameter int unsigned Width   = 8,
-    parameter int unsigned RamBits = 2048  // lines above this size go to a RAM
+module lh_fft_delay
+  import lh_pkg::*;
+  import lh_fft_arith_pkg::*;
+#(
+    parameter int unsigned Depth = 4,
+    parameter int unsigned Width = 8,
+    parameter int unsigned RamDepth = 64,  // lines this deep or deeper go to two-port macros
+    parameter int unsigned TrackDepth = 8  // lines this deep or deeper rebuild their tag
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic [Width-1:0] in_i,
-    output logic [Width-1:0] out_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic        [Width-1:0] in_i,
+    input  lh_fft_tag_t             in_tag_i,
+    output logic        [Width-1:0] out_o,
+    output lh_fft_tag_t             out_tag_o
 );
 
-  localparam int unsigned CountW = $clog2(Depth + 1);
-
-  // Words read before the line has been filled once after reset are forced to zero, so their
-  // valid tag bits are low whatever the RAM or the flops held.
-  logic [CountW-1:0] fill_q;
-  logic primed;
-  logic [Width-1:0] line_out;
-
-  assign primed = (fill_q == CountW'(Depth));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q <= '0;
-    end else if (!primed) begin
-      fill_q <= fill_q + 1'b1;
-    end
-  end
-
-  if (Depth * Width > RamBits) begin : g_ram
+  // PARTS
+  if (Depth >= RamDepth) begin : g_ram
     localparam int unsigned AddrW = $clog2(Depth);
     logic [AddrW-1:0] ptr_q;
     logic [AddrW-1:0] rd_addr;
@@ -55,23 +44,136 @@ module lh_fft_delay #(
         .wr_data_i(in_i),
         .rd_en_i(1'b1),
         .rd_addr_i(rd_addr),
-        .rd_data_o(line_out)
+        .rd_data_o(out_o)
     );
 
     `LH_ASSERT(DelayPow2, (1 << AddrW) == Depth, clk_i, rst_ni)
-  end else begin : g_flops
-    logic [Width-1:0] line_q[Depth];
+  end else begin : g_shift
+    // A packed vector keeps synthesis from reading the line as a memory.
+    logic [Depth*Width-1:0] line_q;
 
-    always_ff @(posedge clk_i) begin
-      line_q[0] <= in_i;
-      for (int unsigned i = 1; i < Depth; i++) begin
-        line_q[i] <= line_q[i-1];
+    if (Depth > 1) begin : g_long
+      always_ff @(posedge clk_i) begin
+        line_q <= {line_q[(Depth-1)*Width-1:0], in_i};
+      end
+    end else begin : g_one
+      always_ff @(posedge clk_i) begin
+        line_q <= in_i;
       end
     end
 
-    assign line_out = line_q[Depth-1];
+    assign out_o = line_q[Depth*Width-1-:Width];
   end
 
-  assign out_o = primed ? line_out : '0;
+  // TAG
+  if (Depth >= TrackDepth) begin : g_track
+    // A run is a stretch of valid samples with one frame, exponent and rising index, or a
+    // stretch without valid samples. Runs start at most every 2 * Depth cycles, except that a
+    // gap and the next frame can start close together, so two pending runs suffice.
+    localparam int unsigned Runs = 2;
+    localparam int unsigned StampW = $clog2(Depth) + 1;
+
+    typedef struct packed {
+      lh_fft_tag_t tag;
+      logic [StampW-1:0] due;
+    } run_t;
+
+    run_t run_q[Runs];
+    logic head_q, tail_q;
+    logic [1:0] count_q;
+    logic [StampW-1:0] now_q;
+    lh_fft_tag_t prev_q;
+    lh_fft_tag_t cur_q;
+    logic run_start;
+    logic run_due;
+    lh_fft_tag_t next_tag;
+
+    assign run_start = (in_tag_i.valid != prev_q.valid) ||
+        (in_tag_i.valid && (in_tag_i.idx == '0 || in_tag_i.exp != prev_q.exp));
+    assign run_due = (count_q != '0) && (run_q[head_q].due == now_q);
+
+    always_comb begin
+      next_tag = '0;
+      if (run_due) begin
+        next_tag = run_q[head_q].tag;
+      end else if (cur_q.valid) begin
+        next_tag = cur_q;
+        next_tag.idx = cur_q.idx + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        run_q   <= '{default: '0};
+        head_q  <= 1'b0;
+        tail_q  <= 1'b0;
+        count_q <= '0;
+        now_q   <= '0;
+        prev_q  <= '0;
+        cur_q   <= '0;
+      end else begin
+        now_q  <= now_q + 1'b1;
+        prev_q <= in_tag_i;
+        cur_q  <= next_tag;
+        if (run_start) begin
+          run_q[tail_q].tag <= in_tag_i.valid ? in_tag_i : '0;
+          run_q[tail_q].due <= now_q + StampW'(Depth);
+          tail_q <= !tail_q;
+        end
+        if (run_due) head_q <= !head_q;
+        count_q <= count_q + 2'(run_start) - 2'(run_due);
+      end
+    end
+
+    assign out_tag_o = next_tag;
+
+    `LH_ASSERT(RunRoom, run_start |-> (count_q < 2'(Runs) || run_due), clk_i, rst_ni)
+    `LH_ASSERT(RunContinues,
+               (in_tag_i.valid && !run_start) |->
+               (in_tag_i.idx == prev_q.idx + 1'b1 && in_tag_i.inv == prev_q.inv &&
+                in_tag_i.id == prev_q.id),
+               clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+    // The rebuilt tag must equal the tag a plain line would deliver.
+    lh_fft_tag_t shadow_q[Depth];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_q <= '{default: '0};
+      end else begin
+        shadow_q[0] <= in_tag_i;
+        for (int unsigned i = 1; i < Depth; i++) shadow_q[i] <= shadow_q[i-1];
+      end
+    end
+
+    `LH_ASSERT(TagRebuilt,
+               (shadow_q[Depth-1].valid == next_tag.valid) &&
+               (!next_tag.valid || shadow_q[Depth-1] == next_tag),
+               clk_i, rst_ni)
+`endif
+  end else begin : g_tag_shift
+    logic [Depth*TagW-1:0] tag_q;
+
+    if (Depth > 1) begin : g_long
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tag_q <= '0;
+        end else begin
+          tag_q <= {tag_q[(Depth-1)*TagW-1:0], in_tag_i};
+        end
+      end
+    end else begin : g_one
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tag_q <= '0;
+        end else begin
+          tag_q <= in_tag_i;
+        end
+      end
+    end
+
+    assign out_tag_o = tag_q[Depth*TagW-1-:TagW];
+  end
 
 endmodule

@@ -16,7 +16,8 @@ module lh_fft_input
     input  logic signed  [FftW-1:0] inv_re_i,
     input  logic signed  [FftW-1:0] inv_im_i,
     input  lh_fft_tag_t             inv_tag_i,
-    input  logic                    split_start_i,  // a frame entered the split
+    input  logic                    written_i,      // a forward frame is complete in the split
+    input  logic                    release_i,      // the split released a reorder buffer
     output logic signed  [FftW-1:0] pipe_re_o,
     output logic signed  [FftW-1:0] pipe_im_o,
     output lh_fft_tag_t             pipe_tag_o
@@ -32,18 +33,23 @@ module lh_fft_input
 
   in_state_e state_q;
   logic [FftLogN-1:0] count_q;
-  logic [1:0] waiting_q;  // forward frames not yet in the split
+  logic waiting_q;  // a forward frame is not yet complete in the split
+  logic [1:0] held_q;  // forward frames holding a reorder buffer
   logic fwd_start;
+  logic buffer_wait;  // a window waits only for a reorder buffer
   logic take;
   logic inv_last;
 
   // ADMISSION
   // A forward frame needs 1,024 free input cycles. An inverse frame is ready only after all
   // 1,025 products of its fill have arrived, so none may have arrived yet. The frame before
-  // must already be in the split, which then releases the reorder buffer 372 cycles
-  // before this frame's first bin unless the filter holds it back for longer.
+  // must be complete in its reorder buffer, which keeps forward and inverse frames taking
+  // turns at the input. One of the two reorder buffers must be free: it then stays free until
+  // this frame writes it, however long the filter holds the split.
   assign fwd_start = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
-      (waiting_q == '0);
+      !waiting_q && (held_q < 2'd2);
+  assign buffer_wait = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
+      !waiting_q && (held_q == 2'd2);
   assign win_ready_o = rst_ni && (fwd_start || (state_q == InForward));
   assign take = win_valid_i && win_ready_o;
   assign inv_read_o = (state_q == InIdle) && inv_full_i;
@@ -53,7 +59,8 @@ module lh_fft_input
     if (!rst_ni) begin
       state_q   <= InIdle;
       count_q   <= '0;
-      waiting_q <= '0;
+      waiting_q <= 1'b0;
+      held_q    <= '0;
     end else begin
       unique case (state_q)
         InIdle: begin
@@ -69,8 +76,11 @@ module lh_fft_input
       endcase
       if (take) count_q <= count_q + 1'b1;
 
-      if (fwd_start && !split_start_i) waiting_q <= waiting_q + 1'b1;
-      else if (split_start_i && !fwd_start) waiting_q <= waiting_q - 1'b1;
+      if (fwd_start) waiting_q <= 1'b1;
+      else if (written_i) waiting_q <= 1'b0;
+
+      if (fwd_start && !release_i) held_q <= held_q + 1'b1;
+      else if (release_i && !fwd_start) held_q <= held_q - 1'b1;
     end
   end
 
@@ -106,7 +116,10 @@ module lh_fft_input
   `LH_ASSERT(WinLastBeat, take |-> (win_i.last == (count_q == FftLogN'(FftN - 1))), clk_i, rst_ni)
   `LH_ASSERT(InputOneSource, !(take && inv_tag_i.valid), clk_i, rst_ni)
   `LH_ASSERT(InverseNotBlocked, (state_q == InForward) |-> !inv_full_i, clk_i, rst_ni)
-  `LH_ASSERT(WaitingBound, waiting_q <= 2'd1, clk_i, rst_ni)
+  `LH_COVER(ReorderWait, buffer_wait, clk_i, rst_ni)
+  `LH_ASSERT(HeldBound, held_q <= 2'd2, clk_i, rst_ni)
+  `LH_ASSERT(WrittenOnce, written_i |-> (waiting_q && !fwd_start), clk_i, rst_ni)
+  `LH_ASSERT(HeldRelease, release_i |-> (held_q != '0), clk_i, rst_ni)
   `LH_ASSERT(InverseOnlyInInverse, inv_tag_i.valid |-> (state_q == InInverse), clk_i, rst_ni)
 
 endmodule

@@ -19,12 +19,11 @@ module lh_fft_norm
 );
 
   localparam int unsigned PosW = (Len > 1) ? $clog2(Len) : 1;
-  localparam int unsigned LineW = 2 * InW + TagW;
+  localparam int unsigned LineW = 2 * InW;
 
   typedef struct packed {
     logic signed [InW-1:0] re;
     logic signed [InW-1:0] im;
-    lh_fft_tag_t tag;
   } line_word_t;
 
   logic [PosW-1:0] pos;
@@ -37,6 +36,7 @@ module lh_fft_norm
   logic signed [ShiftW-1:0] shift_q;
   line_word_t line_in;
   line_word_t line_out;
+  lh_fft_tag_t line_tag;
   logic signed [InW-1:0] hold_re_q, hold_im_q;
   lh_fft_tag_t hold_tag_q;
   logic signed [FftW-1:0] out_re_q, out_im_q;
@@ -70,16 +70,18 @@ module lh_fft_norm
 
   // HOLD
   // The first sample leaves the line in the cycle the block's shift is registered.
-  assign line_in = '{re: in_re_i, im: in_im_i, tag: in_tag_i};
+  assign line_in = '{re: in_re_i, im: in_im_i};
 
   lh_fft_delay #(
       .Depth(Len),
       .Width(LineW)
   ) u_line (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_i  (line_in),
-      .out_o (line_out)
+      .in_i(line_in),
+      .in_tag_i(in_tag_i),
+      .out_o(line_out),
+      .out_tag_o(line_tag)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,7 +89,7 @@ module lh_fft_norm
       hold_tag_q <= '0;
       out_tag_q  <= '0;
     end else begin
-      hold_tag_q <= line_out.tag;
+      hold_tag_q <= line_tag;
       out_tag_q <= hold_tag_q;
       out_tag_q.exp <= hold_tag_q.exp + ExpW'(shift_q);
     end

@@ -1,4 +1,4 @@
-// Reorder buffer and real split of a forward frame, delivered in bin pair order.
+// Reorder buffers and real split of forward frames, delivered in bin pair order.
 `include "lh_assert.svh"
 
 module lh_fft_split
@@ -14,11 +14,13 @@ module lh_fft_split
     output logic                   xbin_valid_o,
     input  logic                   xbin_ready_i,
     output lh_xbin_t               xbin_o,
-    output logic                   start_o        // a frame enters the split
+    output logic                   written_o,     // a frame is complete in its buffer
+    output logic                   release_o      // the split has read its whole buffer
 );
 
   localparam int unsigned BankDepth = FftN / 2;
-  localparam int unsigned BankAddrW = FftLogN - 1;
+  localparam int unsigned BinAddrW = FftLogN - 1;
+  localparam int unsigned BankAddrW = FftLogN;  // buffer select above the bin address
   localparam int unsigned WordW = 2 * FftW + ExpW;
   localparam int unsigned Slots = NumBins;
   localparam int unsigned SlotW = $clog2(Slots);
@@ -40,12 +42,14 @@ module lh_fft_split
 
   typedef struct packed {
     logic valid;
+    logic buffer;
     logic [BinW-1:0] bin;
     logic last;
   } out_slot_t;
 
   typedef struct packed {
     logic valid;
+    logic buffer;
     logic even;
     logic [BinW-1:0] bin;
     logic last;
@@ -59,6 +63,10 @@ module lh_fft_split
   logic signed [ExpW-1:0] frame_max;
   logic frame_done;
   logic wr_valid;
+  logic wr_buffer_q;  // buffer the forward frame in flight writes
+  logic [1:0] full_q;  // buffer holds a frame the split has not finished
+  logic signed [ExpW-1:0] buffer_exp_q[2];
+  logic [PassIdW-1:0] buffer_id_q[2];
 
   assign wr_valid = wr_tag_i.valid && !wr_tag_i.inv;
 
@@ -77,66 +85,77 @@ module lh_fft_split
   end
 
   // SLOT ISSUE
-  logic active_q;
+  logic rd_buffer_q;
+  logic active;
   logic [SlotW-1:0] slot_q;
-  logic signed [ExpW-1:0] split_exp_q;
-  logic [PassIdW-1:0] split_id_q;
   logic issue;
   logic [FifoCountW-1:0] fifo_count;
   logic [$clog2(PipeDepth+1)-1:0] inflight_q;
   logic push;
   slot_t issue_slot;
   logic [PairW-1:0] issue_pair;
+  logic split_done;
 
-  assign issue = active_q && (32'(fifo_count) + 32'(inflight_q) < FifoDepth);
+  assign active = full_q[rd_buffer_q];
+  assign issue = active && (32'(fifo_count) + 32'(inflight_q) < FifoDepth);
   assign issue_pair = PairW'(slot_q >> 1);
   assign issue_slot.valid = issue;
+  assign issue_slot.buffer = rd_buffer_q;
   assign issue_slot.even = !slot_q[0];
   assign issue_slot.bin = slot_q[0] ? BinW'(FftN - 32'(issue_pair)) : BinW'(issue_pair);
   assign issue_slot.last = (slot_q == SlotW'(Slots - 1));
+  assign split_done = issue && issue_slot.last;
 
+  // Frames fill the two buffers in turn and the split empties them in the same order. The
+  // input admits a forward frame only while a buffer is free, so a write never meets a
+  // frame the split has not read, however long the filter holds the bins back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q    <= 1'b0;
-      slot_q      <= '0;
-      split_exp_q <= '0;
-      split_id_q  <= '0;
-      inflight_q  <= '0;
+      wr_buffer_q <= 1'b0;
+      rd_buffer_q <= 1'b0;
+      full_q <= '0;
+      buffer_exp_q <= '{default: '0};
+      buffer_id_q <= '{default: '0};
+      slot_q <= '0;
+      inflight_q <= '0;
     end else begin
       if (frame_done) begin
-        active_q    <= 1'b1;
-        slot_q      <= '0;
-        split_exp_q <= frame_max;
-        split_id_q  <= wr_tag_i.id;
-      end else if (issue) begin
-        slot_q <= slot_q + 1'b1;
-        if (issue_slot.last) active_q <= 1'b0;
+        wr_buffer_q <= !wr_buffer_q;
+        buffer_exp_q[wr_buffer_q] <= frame_max;
+        buffer_id_q[wr_buffer_q] <= wr_tag_i.id;
+      end
+      if (issue) slot_q <= issue_slot.last ? '0 : slot_q + 1'b1;
+      if (split_done) rd_buffer_q <= !rd_buffer_q;
+      for (int b = 0; b < 2; b++) begin
+        if (frame_done && wr_buffer_q == 1'(b)) full_q[b] <= 1'b1;
+        else if (split_done && rd_buffer_q == 1'(b)) full_q[b] <= 1'b0;
       end
       inflight_q <= inflight_q + issue - push;
     end
   end
 
-  assign start_o = frame_done;
+  assign written_o = frame_done;
+  assign release_o = split_done;
 
   // BANKS
-  // Bank 0 holds bins 0 to 511 and bank 1 bins 512 to 1023, so the two bins of a pair are
-  // always in different banks and one cycle reads both.
+  // Bank 0 holds bins 0 to 511 and bank 1 bins 512 to 1023 of both buffers, so the two bins of
+  // a pair are always in different banks and one cycle reads both.
   logic rd0_en, rd1_en;
   logic [BankAddrW-1:0] rd0_addr, rd1_addr;
   bin_word_t rd0_word, rd1_word;
 
   assign rd0_en   = issue && issue_slot.even && (issue_pair < PairW'(BankDepth));
   assign rd1_en   = issue && issue_slot.even && (issue_pair != '0);
-  assign rd0_addr = issue_pair[BankAddrW-1:0];
-  assign rd1_addr = BankAddrW'(PairW'(BankDepth) - issue_pair);
+  assign rd0_addr = {rd_buffer_q, issue_pair[BinAddrW-1:0]};
+  assign rd1_addr = {rd_buffer_q, BinAddrW'(PairW'(BankDepth) - issue_pair)};
 
   lh_ram_2p #(
-      .Depth(BankDepth),
+      .Depth(2 * BankDepth),
       .Width(WordW)
   ) u_bank0 (
       .clk_i(clk_i),
       .wr_en_i(wr_valid && !wr_bank1),
-      .wr_addr_i(wr_bin[BankAddrW-1:0]),
+      .wr_addr_i({wr_buffer_q, wr_bin[BinAddrW-1:0]}),
       .wr_data_i(wr_word),
       .rd_en_i(rd0_en),
       .rd_addr_i(rd0_addr),
@@ -144,12 +163,12 @@ module lh_fft_split
   );
 
   lh_ram_2p #(
-      .Depth(BankDepth),
+      .Depth(2 * BankDepth),
       .Width(WordW)
   ) u_bank1 (
       .clk_i(clk_i),
       .wr_en_i(wr_valid && wr_bank1),
-      .wr_addr_i(wr_bin[BankAddrW-1:0]),
+      .wr_addr_i({wr_buffer_q, wr_bin[BinAddrW-1:0]}),
       .wr_data_i(wr_word),
       .rd_en_i(rd1_en),
       .rd_addr_i(rd1_addr),
@@ -159,6 +178,7 @@ module lh_fft_split
   // ALIGN
   slot_t s1_q, s2_q;
   logic [PairW-1:0] s1_pair_q;
+  logic signed [ExpW-1:0] align_exp;
   out_slot_t s3_q, s4_q, s5_q, s6_q;
   logic signed [FftW-1:0] zk_re_q, zk_im_q, zm_re_q, zm_im_q;
   bin_word_t k_word, m_word;
@@ -167,11 +187,12 @@ module lh_fft_split
                                                    input logic signed [ExpW-1:0] e);
     logic signed [ExpW:0] diff;
     logic [4:0] sh;
-    diff = (ExpW + 1)'(split_exp_q) - (ExpW + 1)'(e);
+    diff = (ExpW + 1)'(align_exp) - (ExpW + 1)'(e);
     sh   = (diff > (ExpW + 1)'(AlignMax)) ? 5'(AlignMax) : diff[4:0];
     return FftW'(rhe_var(HelpW'(v), sh));
   endfunction
 
+  assign align_exp = buffer_exp_q[s1_q.buffer];
   assign k_word = (s1_pair_q == PairW'(BankDepth)) ? rd1_word : rd0_word;
   assign m_word = (s1_pair_q == '0) ? rd0_word : rd1_word;
 
@@ -249,7 +270,7 @@ module lh_fft_split
       s1_q <= issue_slot;
       s1_pair_q <= issue_pair;
       s2_q <= s1_q;
-      s3_q <= '{valid: s2_q.valid, bin: s2_q.bin, last: s2_q.last};
+      s3_q <= '{valid: s2_q.valid, buffer: s2_q.buffer, bin: s2_q.bin, last: s2_q.last};
       s4_q <= s3_q;
       s5_q <= s4_q;
       s6_q <= s5_q;
@@ -262,12 +283,12 @@ module lh_fft_split
 
   assign push = s6_q.valid;
   assign push_bin = '{
-          id: split_id_q,
+          id: buffer_id_q[s6_q.buffer],
           last: s6_q.last,
           bin: s6_q.bin,
           re: x_re_q,
           im: x_im_q,
-          exp: split_exp_q - ExpW'(1)
+          exp: buffer_exp_q[s6_q.buffer] - ExpW'(1)
       };
 
   lh_fifo #(
@@ -288,9 +309,8 @@ module lh_fft_split
 
   `LH_ASSERT(SplitFifoRoom, push |-> fifo_in_ready, clk_i, rst_ni)
   `LH_ASSERT(SplitInflight, 32'(inflight_q) <= PipeDepth, clk_i, rst_ni)
-  // A forward frame may only reach the buffer once the split has released it.
-  `LH_ASSERT(ReorderReleased, (wr_valid && wr_tag_i.idx == '0) |-> !active_q, clk_i, rst_ni)
-  `LH_ASSERT(ReorderNoOverlap, frame_done |-> !active_q, clk_i, rst_ni)
+  // Second line of defence behind the admission rule of the input
+  `LH_ASSERT(ReorderReleased, wr_valid |-> !full_q[wr_buffer_q], clk_i, rst_ni)
   `LH_ASSERT_HANDSHAKE(XbinHold, xbin_valid_o, xbin_ready_i, xbin_o, clk_i, rst_ni)
 
 endmodule

@@ -14,33 +14,19 @@ module lh_ram_2p #(
 );
 
 `ifdef LH_SRAM_MACROS
-  if (Depth * Width > 4096) begin : g_macro
-    lh_sram_2p_tiles #(
-        .Depth(Depth),
-        .Width(Width)
-    ) u_tiles (
-        .clk_i(clk_i),
-        .wr_en_i(wr_en_i),
-        .wr_addr_i(wr_addr_i),
-        .wr_data_i(wr_data_i),
-        .rd_en_i(rd_en_i),
-        .rd_addr_i(rd_addr_i),
-        .rd_data_o(rd_data_o)
-    );
-  end else begin : g_model
-    lh_ram_2p_model #(
-        .Depth(Depth),
-        .Width(Width)
-    ) u_model (
-        .clk_i(clk_i),
-        .wr_en_i(wr_en_i),
-        .wr_addr_i(wr_addr_i),
-        .wr_data_i(wr_data_i),
-        .rd_en_i(rd_en_i),
-        .rd_addr_i(rd_addr_i),
-        .rd_data_o(rd_data_o)
-    );
-  end
+  // Every user is sized for macros, so no size falls back to an addressed flop array.
+  lh_sram_2p_tiles #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_tiles (
+      .clk_i(clk_i),
+      .wr_en_i(wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .rd_en_i(rd_en_i),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(rd_data_o)
+  );
 `else
   lh_ram_2p_model #(
       .Depth(Depth),

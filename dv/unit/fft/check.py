@@ -133,12 +133,12 @@ def main():
         print(f"first beats of consecutive passes spaced {min(spacing)} to {max(spacing)} cycles")
         start = 0
         prev_end = 0
-        for k, _ in events:
+        for k, _, charged in events:
             passes = range(start, start + k)
             start += k
             kept = [p for p in passes if p not in aborted]
-            if len(kept) < k or any(cases["pre_read"][p] for p in passes):
-                # dropped passes or a window held back on purpose
+            if len(kept) < k or any(cases["pre_read"][p] for p in passes) or not charged:
+                # dropped passes, or a window or bins held back on purpose
                 print(f"event of {k:>2} passes: not charged")
                 prev_end = max([int(result[p]) for p in kept], default=0)
                 continue

@@ -73,30 +73,40 @@ def main():
     cases = make_windows(rng)
     filters = make_filters(rng)
 
-    # Events as (passes, idle cycles before the first command). The first event meets an idle
-    # pipeline, the others follow at once or after a short gap.
-    events = [(1, 0), (12, 9000), (1, 0), (3, 400), (4, 0), (6, 0)]
+    # Events as (passes, idle cycles before the first command, charged). The first event meets
+    # an idle pipeline, the others follow at once or after a short gap. The last two are held
+    # back by the filter on purpose and are not charged.
+    events = [(1, 0, 1), (12, 9000, 1), (1, 0, 1), (3, 400, 1), (4, 0, 1), (6, 0, 1),
+              (6, 0, 0), (3, 0, 0)]
     reset_cycle = 52000  # inside the four-pass event
-    n_pass = sum(k for k, _ in events)
+    n_pass = sum(k for k, _, _ in events)
     # The reset drops passes 17 to 20, so they repeat earlier cases.
-    order = list(range(18)) + [0, 1, 2] + [18, 19, 20, 21, 17, 11]
+    order = list(range(18)) + [0, 1, 2] + [18, 19, 20, 21, 17, 11] + [0, 7, 13, 1, 5, 21]
+    order += [16, 11, 6]
     assert len(order) == n_pass
     hsel = [(i // 3) % 2 for i in range(n_pass)]
-    # Two passes get a long hold from the filter late in their split, within the budget.
-    burst = [160 if i in (6, 19) else 0 for i in range(n_pass)]
+    # Two passes get a hold of 160 cycles from the filter late in their split, within the
+    # budget. Passes of the last two events get holds as (cycles, place in pair order) in
+    # mid-frame, on the first and the last bin, and on two passes in a row. A hold of the first
+    # bin keeps the pass's products from starting, so only the reorder buffers stop the next
+    # forward frame.
+    holds = {6: (160, 1000), 19: (160, 1000),
+             27: (5000, 500), 29: (4000, 0), 31: (2000, 1024),
+             33: (376, 600), 34: (1500, 300), 35: (9000, 900)}
+    burst = [holds.get(i, (0, 0)) for i in range(n_pass)]
     # Pass 23 gets its window only after the products of pass 22 have started to return, so it
     # must wait for the inverse of pass 22. Zero keeps the random pre-read.
     pre_read = [4000 if i == 23 else 0 for i in range(n_pass)]
 
     lines = [f"{n_pass} {len(events)} {reset_cycle}"]
-    lines += [f"{k} {gap}" for k, gap in events]
+    lines += [f"{k} {gap}" for k, gap, _ in events]
     lines.append(f"{len(filters)}")
     for h_re, h_im, h_exp in filters:
         lines.append(f"{h_exp}")
         lines += [f"{a} {b}" for a, b in zip(h_re, h_im)]
     for p in range(n_pass):
         x = cases[order[p]][1]
-        lines.append(f"{hsel[p]} {burst[p]} {pre_read[p]}")
+        lines.append(f"{hsel[p]} {burst[p][0]} {burst[p][1]} {pre_read[p]}")
         lines += [f"{a} {b}" for a, b in zip(x[0::2], x[1::2])]
     (build / "cases.txt").write_text("\n".join(lines) + "\n")
 

@@ -10,7 +10,6 @@ module tb_fft;
   localparam int unsigned PreReadMax = 260;
   localparam longint unsigned OfLatency = 6;  // xbin beat to its product
   localparam longint unsigned RefineCycles = 1100;  // last inverse output to the lh_of result
-  localparam int unsigned BurstBin = 1000;  // bin the filter may hold for a long time
   localparam longint unsigned ResetCycles = 4;
   localparam longint unsigned Timeout = 400_000;
 
@@ -54,7 +53,8 @@ module tb_fft;
   int event_gap[MaxEvent];
   int event_first[MaxEvent];
   int pass_hsel[MaxPass];
-  int pass_burst[MaxPass];  // cycles the filter holds bin BurstBin of the pass
+  int pass_burst[MaxPass];  // cycles the filter holds one bin of the pass
+  int pass_burst_bin[MaxPass];  // that bin's place in pair order
   int pass_pre_read[MaxPass];  // fixed pre-read time, 0 for a random one
   int x_even[MaxPass][FftN];
   int x_odd[MaxPass][FftN];
@@ -80,7 +80,8 @@ module tb_fft;
       for (int k = 0; k < NumBins; k++) code = $fscanf(fd, "%d %d", h_re[s][k], h_im[s][k]);
     end
     for (int p = 0; p < n_pass; p++) begin
-      code = $fscanf(fd, "%d %d %d", pass_hsel[p], pass_burst[p], pass_pre_read[p]);
+      code = $fscanf(fd, "%d %d %d %d", pass_hsel[p], pass_burst[p], pass_burst_bin[p],
+                     pass_pre_read[p]);
       for (int m = 0; m < FftN; m++) code = $fscanf(fd, "%d %d", x_even[p][m], x_odd[p][m]);
     end
     $fclose(fd);
@@ -173,8 +174,8 @@ module tb_fft;
   // FILTER STAND-IN
   // Products leave OfLatency cycles after their X beat. The filter holds the first bin of a
   // pass until the check buffer of the pass two earlier is free, 1,100 cycles after that
-  // pass's last inverse output, holds bin BurstBin for the pass's burst, and drops ready at
-  // random in one cycle out of sixteen.
+  // pass's last inverse output, holds one bin for the pass's burst from the cycle it is
+  // offered, and drops ready at random in one cycle out of sixteen.
   lh_ybin_t y_beat[MaxItems];
   longint unsigned y_due[MaxItems];
   int y_head = 0;
@@ -204,14 +205,15 @@ module tb_fft;
 
   assign buffer_free = (x_bin_count != 0) || (x_frame < restart_pass + 2) ||
       (last_y_cycle[x_frame-2] != 0 && cycle >= last_y_cycle[x_frame-2] + RefineCycles);
-  assign burst_free = (x_bin_count != BurstBin) || (burst_end != 0 && cycle >= burst_end);
+  assign burst_free = (x_bin_count != pass_burst_bin[x_frame]) ||
+      (burst_end != 0 && cycle >= burst_end);
   assign xbin_ready = rst_n && buffer_free && burst_free && random_ready;
 
   always @(posedge clk) begin
     random_ready <= ($urandom_range(15, 0) != 0);
-    if (rst_n && x_bin_count == BurstBin && burst_end == 0) begin
+    if (rst_n && xbin_valid && x_bin_count == pass_burst_bin[x_frame] && burst_end == 0) begin
       burst_end <= cycle + longint'(pass_burst[x_frame]);
-    end else if (x_bin_count != BurstBin) begin
+    end else if (x_bin_count != pass_burst_bin[x_frame]) begin
       burst_end <= 0;
     end
     if (!rst_n && mid_reset) begin
@@ -314,22 +316,24 @@ module tb_fft;
   end
 
   // REORDER RELEASE SLACK
-  // Cycles between the split's last read of the reorder buffer and the next frame's first bin.
-  longint unsigned release_cycle = 0;
+  // Cycles between the split's release of a reorder buffer and the first write of the next
+  // frame into it.
+  longint unsigned release_cycle[2] = '{0, 0};
   longint slack_min = 1 << 30;
-  logic split_active_prev = 1'b0;
+  int buffer_wait = 0;  // cycles a window waited only for a reorder buffer
 
   always @(posedge clk) begin
-    split_active_prev <= dut.u_split.active_q;
     if (rst_n) begin
-      if (split_active_prev && !dut.u_split.active_q) release_cycle = cycle;
-      if (dut.u_split.wr_valid && dut.u_split.wr_tag_i.idx == '0 && release_cycle != 0) begin
-        if (longint'(cycle - release_cycle) < slack_min) begin
-          slack_min = longint'(cycle - release_cycle);
+      if (dut.u_input.buffer_wait) buffer_wait++;
+      if (dut.u_split.split_done) release_cycle[dut.u_split.rd_buffer_q] = cycle;
+      if (dut.u_split.wr_valid && dut.u_split.wr_tag_i.idx == '0 &&
+          release_cycle[dut.u_split.wr_buffer_q] != 0) begin
+        if (longint'(cycle - release_cycle[dut.u_split.wr_buffer_q]) < slack_min) begin
+          slack_min = longint'(cycle - release_cycle[dut.u_split.wr_buffer_q]);
         end
       end
     end else begin
-      release_cycle = 0;
+      release_cycle = '{0, 0};
     end
   end
 
@@ -386,6 +390,7 @@ module tb_fft;
     $fclose(y_fd);
     $display("largest xbin hold in one frame %0d cycles, least reorder release slack %0d cycles",
              stall_max, slack_min);
+    $display("windows waited %0d cycles for a reorder buffer", buffer_wait);
     if (errors == 0) $display("TB PASS %0d passes, %0d cycles", y_frame, cycle);
     else $display("TB FAIL %0d errors", errors);
     $finish;
