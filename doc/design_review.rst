@@ -104,8 +104,11 @@ the test plan.
        bin when the next forward frame writes it.
      - minor
      - A rhythm of about 2,300 to 2,450 cycles per channel, the split's completion releasing
-       the reorder buffer. The 40,000-cycle target stands.
-     - top test ``cycles`` (EVENT_CYCLES of a 12-channel event)
+       the reorder buffer. The 40,000-cycle target stands. Two reorder buffers filled in turn,
+       and a forward frame admitted only while one is free, so that a filter hold of any length
+       cannot overwrite unread bins.
+     - top test ``cycles`` (EVENT_CYCLES of a 12-channel event), ``unit-fft`` (filter holds
+       of up to 9,000 cycles, bit-exact)
    * - R1
      - Synthesis merges the three copies of a voted register, which load the same value on
        the same clock, and the voter becomes a wire. Duplicated checkers can vanish alike.

@@ -88,9 +88,9 @@ Transform and filter
      - Rule
    * - ``xbin_valid_o/ready_i``, ``xbin_o``
      - The 1,025 split outputs of a forward frame in pair order, ``last`` on bin 512, with the
-       frame exponent ``E_X`` on every beat. ``lh_of`` may hold ``ready`` low for at most 372
-       cycles in total per frame, because the next forward frame overwrites the reorder
-       buffer after that.
+       frame exponent ``E_X`` on every beat. ``lh_of`` may hold ``ready`` low for any number
+       of cycles. A long hold only delays the next forward frame, which waits for a free
+       reorder buffer.
    * - ``ybin_valid_i/ready_o``, ``ybin_o``
      - The 1,025 pipeline products ``Yp`` in the same order, ``last`` on bin 512.
    * - ``ysmp_valid_o``, ``ysmp_o``
