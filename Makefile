@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 
 VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique -O2 -CFLAGS -O2
-UNITS := front ring sched fft of cstore out
+UNITS := front ring sched fft of cstore out class
 VARIANTS := c r
 
 unit_dirs = $(if $(filter bch,$(1)),rtl/cstore/bch,$(if $(filter energy,$(1)),rtl/fft/energy,$(if $(filter cstore,$(1)),rtl/cstore/bch) $(if $(filter fft,$(1)),rtl/fft/energy) rtl/$(1)))
@@ -14,7 +14,7 @@ unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) \
                $(foreach d,$(call unit_dirs,$(1)),$(wildcard $(d)/*_pkg.sv)) \
                $(foreach d,$(call unit_dirs,$(1)),$(filter-out %_pkg.sv,$(wildcard $(d)/*.sv)))
 
-.PHONY: all lint test elab accept synth test-units test-model $(addprefix unit-,$(UNITS) bch energy class)
+.PHONY: all lint test elab accept synth test-units test-model $(addprefix unit-,$(sort $(UNITS) bch energy class))
 all: lint test elab
 
 # LINT
@@ -47,7 +47,7 @@ accept: accept-top
 
 # A unit test is dv/unit/NAME/tb_NAME.sv. An optional prep.py writes its inputs into the build
 # folder first, and an optional check.py reads what the simulation wrote there.
-$(addprefix unit-,$(UNITS) bch energy class): unit-%:
+$(addprefix unit-,$(sort $(UNITS) bch energy class)): unit-%:
 	@mkdir -p $(BUILD)/unit_$*
 	@$(VERILATOR) $(VFLAGS) -Irtl/include --top-module tb_$* -Mdir $(BUILD)/unit_$*/obj \
 	  $(call unit_sources,$*) $(wildcard dv/unit/$*/*.sv) -o ../sim > $(BUILD)/unit_$*/build.log 2>&1 \

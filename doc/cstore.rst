@@ -115,6 +115,13 @@ set exists in the variant, is valid, is not loading and sees no begin of the sam
 cycle, and the reply appears in the next cycle. A begin clears valid and degraded, sets loading,
 and leaves BEGIN_PENDING high until the count of the set returns to zero.
 
+The classifier has a hold port of its own for set 12 (``cls_hold_req_i``, ``cls_hold_done_o``,
+``cls_hold_ok_o``, ``cls_release_i``), so the scheduler and the classifier never contend for
+one request. It follows the same rule and replies in the next cycle, and its hold
+and release add to and subtract from the same count of set 12. A hold of set 12 on either port
+therefore keeps a begin pending, and LOAD_READY rises only when both have been released. In -R
+the classifier hold always fails.
+
 ``status_o`` is a register loaded from the next state. A command that takes effect at a clock
 edge is therefore visible in the following cycle, which is the earliest access phase of the next
 APB transfer, and ``lh_out`` can check legality against it without a hazard.
@@ -160,13 +167,19 @@ count there is exact. A pending write-back still takes the scrubber slot while i
      - pass
    * - begin while held, hold and begin in one cycle, load restart
      - pass
+   * - classifier hold and begin of set 12 in one cycle, begin of set 3 in the cycle of a
+       classifier hold
+     - classifier hold fails, then succeeds
+   * - begin of set 12 while both ports hold it, release of the pass hold, then of the
+       classifier hold, and a classifier hold while the load is ready
+     - BEGIN_PENDING until the second release, then LOAD_READY; the last hold fails
    * - write buffer full while reads hold the port
      - ``wr_ready_o`` low 20 cycles
    * - scrubber slot under a permanent filter request
      - granted after 4,095 cycles
    * - reset during a commit, read in the first cycle after reset
      - pass, array contents kept
-   * - 20,000 random cycles of holds, releases, begins and commits
+   * - 20,000 random cycles of holds and releases on both ports, begins and commits
      - matches the model every cycle
    * - every 1- and 2-bit error (2,080) in one word, filter read
      - corrected, one ``cor_o``, written back
@@ -208,4 +221,5 @@ count there is exact. A pending write-back still takes the scrubber slot while i
      - neither valid nor degraded before the commit
 
 We checked that the tests fail when the discard rules, the stale bit or the write-back drop are
-removed from the RTL.
+removed from the RTL, and when the classifier hold ignores a begin in its own cycle or is left
+out of the count of set 12.

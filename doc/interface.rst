@@ -875,10 +875,12 @@ In -C every event record is classified by a 48-32-16-4 network with INT8 weights
 accumulators. The classifier takes event descriptors from the scheduler in sequence order and
 passes overflow records through unchanged. For an event it takes the classifier set (set 12)
 with a test-and-hold, as a pass does with a channel set, and keeps it until the class is
-known. If the hold fails, CLASS is 15 and no inference runs. CLASS is also 15 if a read of the
-set during the inference returns an uncorrectable word or the set is marked degraded before
-the inference ends. The inference reads each word it needs from the store once and runs one
-multiply-accumulate per cycle, about 2,200 cycles per event.
+known. If the hold fails, CLASS is 15 and no inference runs. If the set is degraded when the
+hold is taken, CLASS is 15, no inference runs and the hold is released. CLASS is also 15 if a
+read of the set during the inference returns an uncorrectable word or the set is marked
+degraded before the class is known. The inference reads words 0 to 452 of the set from the
+store once each and runs one multiply-accumulate per cycle, about 2,200 cycles per event.
+Descriptors are classified one at a time and leave in the order they arrive.
 
 Features
 ~~~~~~~~

@@ -59,6 +59,10 @@ rtl/cstore/lh_cstore_log.sv
 rtl/cstore/lh_cstore_mem.sv
 rtl/cstore/lh_cstore_scrub.sv
 rtl/cstore/lh_cstore_sets.sv
+rtl/class/lh_class_code.sv
+rtl/class/lh_class_fetch.sv
+rtl/class/lh_class_core.sv
+rtl/class/lh_class.sv
 rtl/out/lh_out.sv
 rtl/out/lh_out_axis.sv
 rtl/out/lh_out_fmt.sv

@@ -14,6 +14,10 @@ module lh_cstore_sets
     output logic                       hold_ok_o,
     input  logic                       release_i,
     input  logic          [SetIdW-1:0] release_set_i,
+    input  logic                       cls_hold_req_i,
+    output logic                       cls_hold_done_o,
+    output logic                       cls_hold_ok_o,
+    input  logic                       cls_release_i,
     input  logic                       begin_i,
     input  logic          [SetIdW-1:0] begin_set_i,
     input  logic                       commit_done_i,
@@ -57,6 +61,9 @@ module lh_cstore_sets
   logic hold_ok;
   logic hold_done_q;
   logic hold_ok_q;
+  logic cls_hold_ok;
+  logic cls_hold_done_q;
+  logic cls_hold_ok_q;
   logic begin_pending_d;
   lh_cs_status_t status_q;
   logic [NumTmr-1:0] tmr_mismatch;
@@ -70,6 +77,10 @@ module lh_cstore_sets
   // A begin of the same set in this cycle wins and the hold fails.
   assign hold_ok = hold_req_i && (hold_set_i < SetIdW'(LiveSets)) && valid_q[hold_set_i] &&
       !loading_q[hold_set_i] && !(begin_i && begin_set_i == hold_set_i);
+
+  // The classifier port holds set 12 only, under the same rule.
+  assign cls_hold_ok = cls_hold_req_i && (LiveSets > ClassSet) && valid_q[ClassSet] &&
+      !loading_q[ClassSet] && !(begin_i && begin_set_i == SetIdW'(ClassSet));
 
   // NEXT STATE
   always_comb begin
@@ -89,6 +100,12 @@ module lh_cstore_sets
         count = count + 1'b1;
       end
       if (release_i && release_set_i == SetIdW'(s)) begin
+        count = count - 1'b1;
+      end
+      if (s == ClassSet && cls_hold_ok) begin
+        count = count + 1'b1;
+      end
+      if (s == ClassSet && cls_release_i) begin
         count = count - 1'b1;
       end
       holds_d[s*HoldW+:HoldW] = count;
@@ -226,13 +243,13 @@ module lh_cstore_sets
   );
 
   lh_tmr_reg #(
-      .Width(2)
+      .Width(4)
   ) u_hold_result (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .we_i(1'b1),
-      .wdata_i({hold_req_i, hold_ok}),
-      .q_o({hold_done_q, hold_ok_q}),
+      .wdata_i({hold_req_i, hold_ok, cls_hold_req_i, cls_hold_ok}),
+      .q_o({hold_done_q, hold_ok_q, cls_hold_done_q, cls_hold_ok_q}),
       .mismatch_o(tmr_mismatch[6])
   );
 
@@ -258,6 +275,8 @@ module lh_cstore_sets
   assign status_o = status_q;
   assign hold_done_o = hold_done_q;
   assign hold_ok_o = hold_ok_q;
+  assign cls_hold_done_o = cls_hold_done_q;
+  assign cls_hold_ok_o = cls_hold_ok_q;
   assign loading_set_o = loading_set_q;
   assign mismatch_o = |tmr_mismatch;
   assign scrub_kept_o = scrub_verdict_i && !scrub_discard;
@@ -275,5 +294,13 @@ module lh_cstore_sets
   `LH_ASSERT(ScrubOfLiveSet, scrub_verdict_i |-> (scrub_verdict_set_i < SetIdW'(LiveSets)), clk_i,
              rst_ni)
   `LH_ASSERT(HoldCountRange, hold_ok |-> (hold_count(holds_q, hold_set_i) != '1), clk_i, rst_ni)
+  logic [HoldW-1:0] class_count;
+  logic [  HoldW:0] class_count_next;
+  assign class_count = holds_q[ClassSet*HoldW+:HoldW];
+  assign class_count_next = (HoldW + 1)'(class_count) + (HoldW + 1)'(cls_hold_ok) +
+      (HoldW + 1)'(hold_ok && hold_set_i == SetIdW'(ClassSet));
+
+  `LH_ASSERT(ClassReleaseOfHeldSet, cls_release_i |-> (class_count != '0), clk_i, rst_ni)
+  `LH_ASSERT(ClassHoldCountRange, class_count_next < (HoldW + 1)'(2 ** HoldW), clk_i, rst_ni)
 
 endmodule

@@ -106,19 +106,27 @@ module lh_top
   logic [CsLogCntW-1:0] cs_log_count;
   logic [CsLogLostW-1:0] cs_log_lost;
 
-  // The classifier port of the store waits for lh_class.
+  // classifier port of the store
+  logic cls_req;
+  lh_cs_addr_t cls_addr;
   logic cls_gnt;
   logic cls_valid;
   logic [PayloadW-1:0] cls_data;
   logic cls_err;
-  logic unused_cls;
-  assign unused_cls = ^{cls_gnt, cls_valid, cls_data, cls_err};
+  logic cls_hold_req;
+  logic cls_hold_done;
+  logic cls_hold_ok;
+  logic cls_release;
 
   // RECORDS
   logic rec_valid;
   logic rec_ready;
   lh_rec_hdr_t rec_hdr;
   lh_ch_result_t rec_ch[NumCh];
+  logic out_valid;
+  logic out_ready;
+  lh_rec_hdr_t out_hdr;
+  lh_ch_result_t out_ch[NumCh];
   logic [SeqW-1:0] seq_next;
   logic queue_empty;
   logic [31:0] event_cycles;
@@ -264,8 +272,8 @@ module lh_top
       .rd_valid_o(cs_rd_valid),
       .rd_data_o(cs_rd_data),
       .rd_err_o(cs_rd_err),
-      .cls_req_i(1'b0),
-      .cls_addr_i('0),
+      .cls_req_i(cls_req),
+      .cls_addr_i(cls_addr),
       .cls_gnt_o(cls_gnt),
       .cls_valid_o(cls_valid),
       .cls_data_o(cls_data),
@@ -276,6 +284,10 @@ module lh_top
       .hold_ok_o(hold_ok),
       .release_i(release_req),
       .release_set_i(release_set),
+      .cls_hold_req_i(cls_hold_req),
+      .cls_hold_done_o(cls_hold_done),
+      .cls_hold_ok_o(cls_hold_ok),
+      .cls_release_i(cls_release),
       .cmd_valid_i(cs_cmd_valid),
       .cmd_i(cs_cmd),
       .wr_valid_i(cs_wr_valid),
@@ -292,6 +304,44 @@ module lh_top
       .log_count_o(cs_log_count),
       .log_lost_o(cs_log_lost)
   );
+
+  // CLASSIFIER
+  if (Variant == VariantC) begin : g_class
+    lh_class u_class (
+        .clk_i(clk_i),
+        .rst_ni(rst_n),
+        .rec_valid_i(rec_valid),
+        .rec_ready_o(rec_ready),
+        .rec_hdr_i(rec_hdr),
+        .rec_ch_i(rec_ch),
+        .rec_valid_o(out_valid),
+        .rec_ready_i(out_ready),
+        .rec_hdr_o(out_hdr),
+        .rec_ch_o(out_ch),
+        .cs_req_o(cls_req),
+        .cs_addr_o(cls_addr),
+        .cs_gnt_i(cls_gnt),
+        .cs_rvalid_i(cls_valid),
+        .cs_rdata_i(cls_data),
+        .cs_rerr_i(cls_err),
+        .hold_req_o(cls_hold_req),
+        .hold_done_i(cls_hold_done),
+        .hold_ok_i(cls_hold_ok),
+        .release_o(cls_release),
+        .degraded_i(cs_status.degraded[ClassSet])
+    );
+  end else begin : g_no_class
+    assign out_valid = rec_valid;
+    assign rec_ready = out_ready;
+    assign out_hdr = rec_hdr;
+    assign out_ch = rec_ch;
+    assign cls_req = 1'b0;
+    assign cls_addr = '0;
+    assign cls_hold_req = 1'b0;
+    assign cls_release = 1'b0;
+    logic unused_cls;
+    assign unused_cls = ^{cls_gnt, cls_valid, cls_data, cls_err, cls_hold_done, cls_hold_ok};
+  end
 
   lh_out #(
       .Variant(Variant)
@@ -317,10 +367,10 @@ module lh_top
       .thresh_o(thresh),
       .holdoff_o(holdoff),
       .fir_tap_o(fir_tap),
-      .rec_valid_i(rec_valid),
-      .rec_ready_o(rec_ready),
-      .rec_hdr_i(rec_hdr),
-      .rec_ch_i(rec_ch),
+      .rec_valid_i(out_valid),
+      .rec_ready_o(out_ready),
+      .rec_hdr_i(out_hdr),
+      .rec_ch_i(out_ch),
       .cs_cmd_valid_o(cs_cmd_valid),
       .cs_cmd_o(cs_cmd),
       .cs_wr_valid_o(cs_wr_valid),

@@ -47,6 +47,10 @@ module tb_cstore;
   logic hold_ok;
   logic release_req;
   logic [SetIdW-1:0] release_set;
+  logic cls_hold_req;
+  logic cls_hold_done;
+  logic cls_hold_ok;
+  logic cls_release;
   logic cmd_valid;
   lh_cs_cmd_t cmd;
   logic wr_valid;
@@ -86,6 +90,10 @@ module tb_cstore;
       .hold_ok_o(hold_ok),
       .release_i(release_req),
       .release_set_i(release_set),
+      .cls_hold_req_i(cls_hold_req),
+      .cls_hold_done_o(cls_hold_done),
+      .cls_hold_ok_o(cls_hold_ok),
+      .cls_release_i(cls_release),
       .cmd_valid_i(cmd_valid),
       .cmd_i(cmd),
       .wr_valid_i(wr_valid),
@@ -106,6 +114,8 @@ module tb_cstore;
   // -R instance, checked for the missing classifier set only
   logic r_hold_done;
   logic r_hold_ok;
+  logic r_cls_hold_done;
+  logic r_cls_hold_ok;
   lh_cs_status_t r_status;
   logic r_rd_gnt;
   logic r_rd_valid;
@@ -148,6 +158,10 @@ module tb_cstore;
       .hold_ok_o(r_hold_ok),
       .release_i(1'b0),
       .release_set_i('0),
+      .cls_hold_req_i(cls_hold_req),
+      .cls_hold_done_o(r_cls_hold_done),
+      .cls_hold_ok_o(r_cls_hold_ok),
+      .cls_release_i(1'b0),
       .cmd_valid_i(1'b0),
       .cmd_i('0),
       .wr_valid_i(1'b0),
@@ -286,7 +300,8 @@ module tb_cstore;
       // Flops that start with reset already low are first cleared at this edge.
       if (clocked_in_reset) begin
         check(
-            !wr_ready && !rd_gnt && !cls_gnt && !hold_done && !rd_valid && !load_done && !load_fail,
+            !wr_ready && !rd_gnt && !cls_gnt && !hold_done && !cls_hold_done && !rd_valid &&
+                !load_done && !load_fail,
             "store accepts or answers in reset");
       end
       clocked_in_reset = 1'b1;
@@ -349,6 +364,24 @@ module tb_cstore;
     settle();
     check(hold_done, "hold_done not in the cycle after the request");
     ok = hold_ok;
+  endtask
+
+  task automatic class_hold(output logic ok);
+    tick();
+    cls_hold_req = 1'b1;
+    tick();
+    cls_hold_req = 1'b0;
+    settle();
+    check(cls_hold_done, "classifier hold_done not in the cycle after the request");
+    check(r_cls_hold_done && !r_cls_hold_ok, "classifier hold answered or granted in -R");
+    ok = cls_hold_ok;
+  endtask
+
+  task automatic class_release();
+    tick();
+    cls_release = 1'b1;
+    tick();
+    cls_release = 1'b0;
   endtask
 
   task automatic release_hold(input logic [SetIdW-1:0] set);
@@ -983,6 +1016,8 @@ module tb_cstore;
     hold_set = '0;
     release_req = 1'b0;
     release_set = '0;
+    cls_hold_req = 1'b0;
+    cls_release = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
     wr_valid = 1'b0;
@@ -1054,6 +1089,7 @@ module tb_cstore;
 
     // HOLDS
     run_hold_checks();
+    run_class_hold_checks();
 
     // WRITE BUFFER FULL
     run_write_buffer_checks();
@@ -1208,6 +1244,88 @@ module tb_cstore;
     send_cmd(CsOpCommit, 4'd5, crc_ref[1]);
     wait_commit(commit_ok, cycles);
     check(commit_ok, "commit after restart");
+  endtask
+
+  task automatic run_class_hold_checks();
+    logic ok2;
+    // hold and release of the classifier set
+    class_hold(ok);
+    check(ok, "classifier hold of a valid set 12 failed");
+    check(!hold_done, "classifier hold answered on the pass port");
+    class_release();
+    settle();
+    check(status.valid[12] && !status.begin_pending, "set 12 after a classifier release");
+
+    // begin of set 12 in the cycle of a classifier hold: the begin wins
+    tick();
+    cls_hold_req = 1'b1;
+    cmd_valid = 1'b1;
+    cmd.op = CsOpBegin;
+    cmd.set = 4'd12;
+    tick();
+    cls_hold_req = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    settle();
+    check(cls_hold_done && !cls_hold_ok, "classifier hold in the cycle of a begin succeeded");
+    check(status.loading[12] && !status.begin_pending && status.load_ready,
+          "begin in the cycle of a classifier hold");
+    send_cmd(CsOpCommit, 4'd12, crc_ref[2]);
+    wait_commit(commit_ok, cycles);
+    check(commit_ok, "commit of set 12 after the race");
+
+    // a begin of another set leaves the classifier hold alone
+    tick();
+    cls_hold_req = 1'b1;
+    cmd_valid = 1'b1;
+    cmd.op = CsOpBegin;
+    cmd.set = 4'd3;
+    tick();
+    cls_hold_req = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    settle();
+    check(cls_hold_done && cls_hold_ok, "classifier hold failed by a begin of set 3");
+    send_cmd(CsOpCommit, 4'd3, crc_ref[0]);
+    wait_commit(commit_ok, cycles);
+    check(commit_ok, "commit of set 3 beside a classifier hold");
+    class_release();
+
+    // begin while the classifier holds, with a pass-port hold of set 12 as well
+    class_hold(ok);
+    check(ok, "classifier hold before the begin");
+    hold(4'd12, ok2);
+    check(ok2, "pass-port hold of set 12 beside the classifier hold");
+    send_cmd(CsOpBegin, 4'd12, '0);
+    settle();
+    check(!status.valid[12] && status.begin_pending && !status.load_ready,
+          "begin of a set held by the classifier not pending");
+    class_hold(ok);
+    check(!ok, "classifier hold of a set with a pending begin succeeded");
+    release_hold(4'd12);
+    settle();
+    check(status.begin_pending && !status.load_ready, "begin released while the classifier holds");
+    repeat (20) tick();
+    settle();
+    check(status.begin_pending, "a begin broke the classifier hold");
+    class_release();
+    settle();
+    check(!status.begin_pending && status.load_ready,
+          "LOAD_READY not set by the classifier release");
+
+    // release and hold of set 12 in one cycle while the load is ready: the hold fails
+    tick();
+    cls_hold_req = 1'b1;
+    tick();
+    cls_hold_req = 1'b0;
+    settle();
+    check(cls_hold_done && !cls_hold_ok, "classifier hold of a loading set succeeded");
+    send_cmd(CsOpCommit, 4'd12, crc_ref[2]);
+    wait_commit(commit_ok, cycles);
+    check(commit_ok, "commit of set 12 after the classifier release");
+    class_hold(ok);
+    check(ok, "classifier hold after the reload");
+    class_release();
   endtask
 
   task automatic run_write_buffer_checks();
@@ -1368,6 +1486,11 @@ module tb_cstore;
     int commits_bad = 0;
     int same_cycle = 0;
     int begins_pending = 0;
+    int m_cls_holds = 0;
+    bit want_cls_done;
+    bit want_cls_ok;
+    int cls_holds_ok = 0;
+    int cls_same_cycle = 0;
     logic [SetIdW-1:0] live_sets[3] = '{4'd3, 4'd5, 4'd12};
 
     foreach (m_valid[i]) begin
@@ -1380,12 +1503,15 @@ module tb_cstore;
     m_fail = 1'b0;
     m_set = 0;
     want_done = 1'b0;
+    want_cls_done = 1'b0;
 
     for (int t = 0; t < Cycles; t++) begin
       bit do_hold;
       bit do_release;
       bit do_begin;
       bit do_commit;
+      bit do_cls_hold;
+      bit do_cls_release;
       int hs;
       int rs;
       int bs;
@@ -1411,6 +1537,15 @@ module tb_cstore;
       end else begin
         check(!hold_done, "hold reply without a request");
       end
+      check(cls_hold_done == want_cls_done && (!want_cls_done || cls_hold_ok == want_cls_ok),
+            $sformatf(
+            "classifier hold reply done %0b ok %0b, expected %0b %0b",
+            cls_hold_done,
+            cls_hold_ok,
+            want_cls_done,
+            want_cls_ok
+            ));
+      check(!r_cls_hold_ok, "classifier hold granted in -R");
       // The walk may validate a set that has a good stored CRC and no begin since reset.
       for (int i = 0; i < NumSets; i++) begin
         if (status.valid[i] && !m_valid[i] && !m_loading[i] && m_unverified[i]) begin
@@ -1453,7 +1588,11 @@ module tb_cstore;
       if (do_hold && m_holds[hs] >= 4) do_hold = 1'b0;
       do_release = 1'b0;
       rs = $urandom_range(0, NumSets - 1);
-      if (m_holds[rs] != 0 && $urandom_range(0, 99) < 30) do_release = 1'b1;
+      // the pass port releases only its own holds of set 12
+      if (m_holds[rs] - ((rs == ClassSet) ? m_cls_holds : 0) != 0 && $urandom_range(0, 99) < 30)
+        do_release = 1'b1;
+      do_cls_hold = ($urandom_range(0, 99) < 15) && (m_cls_holds < 3);
+      do_cls_release = (m_cls_holds != 0) && ($urandom_range(0, 99) < 30);
       do_begin = 1'b0;
       bs = live_sets[$urandom_range(0, 2)];
       if (!m_busy && $urandom_range(0, 99) < 2) begin
@@ -1462,6 +1601,9 @@ module tb_cstore;
       if (do_begin && $urandom_range(0, 1) == 0) begin
         do_hold = 1'b1;
         hs = bs;
+      end
+      if (do_begin && bs == ClassSet && m_cls_holds < 3 && $urandom_range(0, 1) == 0) begin
+        do_cls_hold = 1'b1;
       end
       do_commit = 1'b0;
       if (!do_begin && !m_busy && m_loading[m_set] && !pending && $urandom_range(0, 99) < 3) begin
@@ -1472,6 +1614,8 @@ module tb_cstore;
       hold_set = SetIdW'(hs);
       release_req = do_release;
       release_set = SetIdW'(rs);
+      cls_hold_req = do_cls_hold;
+      cls_release = do_cls_release;
       cmd_valid = do_begin || do_commit;
       cmd.op = do_begin ? CsOpBegin : CsOpCommit;
       cmd.set = SetIdW'(do_begin ? bs : m_set);
@@ -1495,6 +1639,19 @@ module tb_cstore;
         holds_refused++;
       end
       if (do_release) m_holds[rs]--;
+      want_cls_done = do_cls_hold;
+      want_cls_ok = do_cls_hold && m_valid[ClassSet] && !m_loading[ClassSet] &&
+          !(do_begin && bs == ClassSet);
+      if (do_cls_hold && do_begin && bs == ClassSet) cls_same_cycle++;
+      if (want_cls_ok) begin
+        m_holds[ClassSet]++;
+        m_cls_holds++;
+        cls_holds_ok++;
+      end
+      if (do_cls_release) begin
+        m_holds[ClassSet]--;
+        m_cls_holds--;
+      end
       if (do_begin) begin
         m_valid[bs] = 1'b0;
         m_loading[bs] = 1'b1;
@@ -1513,11 +1670,15 @@ module tb_cstore;
     tick();
     hold_req = 1'b0;
     release_req = 1'b0;
+    cls_hold_req = 1'b0;
+    cls_release = 1'b0;
     cmd_valid = 1'b0;
     check(
         begins > 15 && commits_good > 5 && commits_bad > 0 && same_cycle > 2 &&
-              begins_pending > 100,
+              begins_pending > 100 && cls_holds_ok > 100 && cls_same_cycle > 0,
         "random sequence missed a case");
+    $display("random: %0d classifier holds, %0d in the cycle of a begin of set 12", cls_holds_ok,
+             cls_same_cycle);
     $display(
         "random: %0d holds, %0d refused, %0d begins, %0d with a hold, %0d+%0d commits, %0d pending, %0d verified by the walk",
         holds_ok, holds_refused, begins, same_cycle, commits_good, commits_bad, begins_pending,

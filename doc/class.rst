@@ -1,0 +1,168 @@
+Classifier
+==========
+
+``lh_class`` sits between ``lh_sched`` and ``lh_out`` in -C and is absent in -R. It runs the
+48-32-16-4 network on the features of one event record at a time and writes CLASS into its
+header. Overflow records pass through unchanged in the same cycle. The unit keeps no copy of a
+descriptor: ``lh_sched`` holds it stable on its port until it is taken, so the features are read
+from the port and the descriptor is passed on with only CLASS replaced. The unit consists of
+``lh_class`` (handshake, hold and fault control), ``lh_class_fetch`` (read sequence of the
+classifier set), an eight-word ``lh_fifo`` for the read data, ``lh_class_core`` (sequencer,
+activation banks, multiply-accumulate pipeline and argmax) and ``lh_class_code`` (feature
+codes).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Description
+   * - ``rec_valid_i``, ``rec_ready_o``, ``rec_hdr_i``, ``rec_ch_i``
+     - in, out
+     - Descriptor from ``lh_sched`` in sequence order, stable until taken. ``rec_ready_o`` is
+       ``rec_ready_i`` while ``rec_valid_o`` is high, and low otherwise and in reset.
+   * - ``rec_valid_o``, ``rec_ready_i``, ``rec_hdr_o``, ``rec_ch_o``
+     - out, in
+     - The same descriptor to ``lh_out``, with CLASS filled in for an event record.
+       ``rec_valid_o`` is low in reset.
+   * - ``cs_req_o``, ``cs_addr_o``, ``cs_gnt_i``
+     - out, in
+     - Read request to the store's classifier port, held with a stable address until granted.
+   * - ``cs_rvalid_i``, ``cs_rdata_i``, ``cs_rerr_i``
+     - in
+     - Read data, ``CsRdLatency`` cycles after the grant.
+   * - ``hold_req_o``, ``hold_done_i``, ``hold_ok_i``, ``release_o``
+     - out, in
+     - Test-and-hold of set 12 and its release, one-cycle pulses.
+   * - ``degraded_i``
+     - in
+     - Set 12 is degraded (``cs_status.degraded[12]``).
+
+Operation
+---------
+
+An overflow record offered while the unit is idle is passed on in the same cycle, with
+``rec_ready_o`` following ``rec_ready_i``. For an event record the unit asks for the hold in the
+next cycle and gets the reply one cycle later. A refused hold, or a set already degraded, gives
+CLASS 15 at once, and a hold taken on a degraded set is released in the same step. Otherwise the
+fetcher and the core start together.
+
+The fetcher requests words in exactly the order the core consumes them, so one FIFO carries all
+read data and no word is read twice:
+
+#. the 48 code words (0 to 47), then the shift word (100);
+#. for each of the 52 rows (32 of layer 1, 16 of layer 2, 4 of layer 3), the row's bias word
+   (``48 + row``, since the three bias tables are contiguous), then every weight word whose
+   first weight falls in that row.
+
+Rows of layers 2 and 3 do not start on a word boundary, so a word shared by two rows is read
+with the earlier one. The fetcher keeps a credit count of FIFO entries plus reads in flight and
+requests only while the sum is below eight, which covers the three-cycle read latency and the
+FIFO read with room to spare. A granted word therefore always finds room, and a read delayed by
+the filter's priority only delays the core.
+
+The core decodes the 48 codes first, one per cycle, into bank A. ``lh_class_code`` forms ``d = v
+- OFFSET`` exactly in 35 bits, then the arithmetic shift, the round-half-even terms and the
+leading-one position with its three mantissa bits, and the saturated code in the cycle the bank
+is written. The network then runs one operation per cycle through three stages:
+
+#. operand select: the weight from the FIFO head (slot 0) or from the held word (slots 1 to 5),
+   the activation from bank A (inputs and layer 2) or bank B (layer 1), or the row's bias;
+#. 8 x 8 signed product;
+#. accumulate, wrapping at 32 bits; a bias operation loads the accumulator.
+
+One cycle after a row's last product the accumulator is final. Layers 1 and 2 write
+``min(rhe(max(acc, 0), S), 127)`` into the other bank, and layer 3 updates the running argmax,
+which keeps the earlier row on a tie. The last row of a layer is written 13 cycles before the
+next layer first reads it, so the banks need no bypass.
+
+A read with ``cs_rerr_i`` or a cycle with ``degraded_i`` from the hold request to the end of the
+inference sets a fault bit, and the class becomes 15. The inference still runs to its end, which
+keeps the read sequence and the FIFO free of any flush path. The hold is released in the cycle
+after the class is known, which is also the first cycle that offers the descriptor to
+``lh_out``, and the input is taken in the cycle ``lh_out`` takes the output. A reset clears the
+sequencer, the fetcher's credits and the FIFO pointers, and the store loses its reads in flight
+in the same reset, so nothing is left over for the next event.
+
+Timing
+------
+
+The record handshake and the record fields pass through combinationally between ``lh_sched`` and
+``lh_out``. The feature multiplexer of the code pipeline reads ``rec_ch_i`` directly, so its
+path starts at the scheduler's head multiplexer. We synthesized the unit alone with Yosys (abc
+at 15.6 ns) and timed it with the project's timing script at the slow corner before placement,
+with 4 ns of input and output delay. The worst setup slack with high-fanout nets buffered is
++4.75 ns, from ``rec_ch_i`` through the feature multiplexer and the 35-bit subtract. Unbuffered
+it is -8.65 ns, set by fanout. The unit has 7,900 cells and 0.15 mm2, of which 49% is flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Store port (``make unit-class``)
+     - Cycles from the offer of an event to its output valid
+   * - always granted
+     - 2,224 on every event
+   * - granted in one cycle of two
+     - 2,247 to 2,301 (mean 2,274)
+   * - granted in 15 cycles of 100
+     - 2,770 to 3,387 (mean 3,034)
+   * - stalls of 10 to 300 cycles
+     - 5,385 to 8,837 (mean 6,671)
+
+The 2,224 cycles on a free port are the 2,112 products, 52 bias cycles, 48 codes, the shift word
+and 11 cycles of hold, first read latency and pipeline.
+
+Verification
+------------
+
+``make unit-class`` runs ``tb_class``. ``class_ref.py`` is the network written from the
+interface specification, section Classifier, in exact Python integers. ``prep.py`` draws eight
+sets and 1,000 descriptors from a fixed seed and writes the expected class of each, and the
+codes, hidden activations and logits of every event without a fault. ``check.py`` compares the
+class of every record that left the unit with the model, and the internal values that the
+testbench traced from the core, so that an error hidden by the argmax is still seen.
+
+The sets are four trained-like sets (logarithmic codes for AMP and CHI2, affine for DELAY and
+BASELINE, shifts chosen so that the hidden layers are neither all zero nor saturated, one with
+random modes and random S1 and S2), one edge set (offsets at the ends of the 34-bit range,
+shifts 0, 1, 30 and 31, S1 0 and S2 31, biases at the ends of the 32-bit range, weights -128,
+127, -1, 0 and 1), one set whose biases sit just below 2^31 so that the sums wrap, and two tie
+sets whose layer-3 weights are zero (biases 5, 9, 9, -3 and four equal biases). Descriptors
+carry full-range fields, physics-like fields and channels with zero fields, and 20% are overflow
+records with a random CLASS field that must pass unchanged.
+
+The store responder grants at random with one of four patterns per event and returns data after
+``CsRdLatency`` cycles. It checks that every read is of set 12, inside words 0 to 452, under a
+hold, and never repeated, and that every inference that ran read all 453 words before its
+release. The sink takes a record in seven cycles of ten. The monitor checks order, the
+pass-through fields, that the input is taken exactly when the output is, and that no event
+leaves before its release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Check
+     - Result
+   * - 1,000 records, eight sets, four grant patterns, sink backpressure
+     - every class matches the model (168, 122, 186 and 105 of classes 0 to 3)
+   * - the same 581 events without a fault
+     - all 48 codes, 48 hidden activations and 4 logits match the model
+   * - hold refused, read error at words 0, 47, 48, 99, 100, 101, 452 or at random, degraded at
+       the hold or 1 to 2,000 cycles after it
+     - CLASS 15 on all 218, no reads after a refused or degraded hold
+   * - 195 overflow records
+     - unchanged
+   * - six resets in mid-inference, next descriptor offered during the reset
+     - record dropped, next descriptor taken up in the first cycle after reset and classified
+       correctly
+
+We checked that the test fails when the affine rounding ignores ties to even, when the mantissa
+of the logarithmic code is taken one bit low, when DELAY is zero-extended, when the argmax keeps
+the later row on a tie, when layer 2 uses S1, when the ReLU rounding drops ties to even, when
+``degraded_i`` is ignored, and when a hold taken on a degraded set is not released.

@@ -1,0 +1,220 @@
+// Event classifier between the scheduler and the record formatter.
+`include "lh_assert.svh"
+
+module lh_class
+  import lh_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         rec_valid_i,
+    output logic                         rec_ready_o,
+    input  lh_rec_hdr_t                  rec_hdr_i,
+    input  lh_ch_result_t                rec_ch_i   [NumCh],
+    output logic                         rec_valid_o,
+    input  logic                         rec_ready_i,
+    output lh_rec_hdr_t                  rec_hdr_o,
+    output lh_ch_result_t                rec_ch_o   [NumCh],
+    output logic                         cs_req_o,
+    output lh_cs_addr_t                  cs_addr_o,
+    input  logic                         cs_gnt_i,
+    input  logic                         cs_rvalid_i,
+    input  logic          [PayloadW-1:0] cs_rdata_i,
+    input  logic                         cs_rerr_i,
+    output logic                         hold_req_o,
+    input  logic                         hold_done_i,
+    input  logic                         hold_ok_i,
+    output logic                         release_o,
+    input  logic                         degraded_i
+);
+
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+
+  typedef enum logic [2:0] {
+    ClsIdle,
+    ClsHoldReq,
+    ClsHoldWait,
+    ClsRun,
+    ClsOut
+  } cls_e;
+
+  cls_e state_q;
+  cls_e state_d;
+  logic [3:0] cls_q;
+  logic [3:0] cls_d;
+  logic is_event;
+  logic pass;
+  logic handshake;
+  logic held_q;
+  logic fault_q;
+  logic fault;
+  logic release_q;
+  logic start;
+  logic finish;
+  logic hold_refused;
+
+  // word FIFO
+  logic fifo_ready;
+  logic word_valid;
+  logic [PayloadW-1:0] word;
+  logic word_pop;
+  logic [FifoCountW-1:0] fifo_count;
+
+  logic core_done;
+  logic [1:0] core_class;
+  logic core_idle;
+  logic fetch_idle;
+
+  // DESCRIPTOR
+  // The scheduler holds a descriptor stable until it is taken, so the unit reads the features
+  // from its port and keeps no copy. An overflow record passes straight through.
+  assign is_event = (rec_hdr_i.rtype == RecEvent);
+  assign pass = (state_q == ClsIdle) && rec_valid_i && !is_event;
+  assign rec_valid_o = rst_ni && (pass || (state_q == ClsOut));
+  assign rec_ready_o = rst_ni && rec_ready_i && rec_valid_o;
+  assign handshake = rec_valid_o && rec_ready_i;
+
+  always_comb begin
+    rec_hdr_o = rec_hdr_i;
+    if (is_event) begin
+      rec_hdr_o.cls = cls_q;
+    end
+  end
+
+  assign rec_ch_o = rec_ch_i;
+
+  // HOLD AND INFERENCE
+  // A degraded set or a failed read turns the class into 15 from the request of the hold until
+  // the class is known.
+  assign fault = fault_q || degraded_i || (cs_rvalid_i && cs_rerr_i);
+  assign hold_refused = (state_q == ClsHoldWait) && hold_done_i && (!hold_ok_i || fault);
+  assign start = (state_q == ClsHoldWait) && hold_done_i && hold_ok_i && !fault;
+  assign finish = (state_q == ClsRun) && core_done;
+
+  always_comb begin
+    state_d = state_q;
+    cls_d   = cls_q;
+    unique case (state_q)
+      ClsIdle: if (rec_valid_i && is_event) state_d = ClsHoldReq;
+      ClsHoldReq: state_d = ClsHoldWait;
+      ClsHoldWait: begin
+        if (start) begin
+          state_d = ClsRun;
+        end else if (hold_refused) begin
+          state_d = ClsOut;
+          cls_d   = ClassInvalid;
+        end
+      end
+      ClsRun: begin
+        if (finish) begin
+          state_d = ClsOut;
+          cls_d   = fault ? ClassInvalid : {2'b00, core_class};
+        end
+      end
+      ClsOut: if (handshake) state_d = ClsIdle;
+      default: state_d = ClsIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ClsIdle;
+      cls_q <= ClassInvalid;
+      held_q <= 1'b0;
+      fault_q <= 1'b0;
+      release_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      cls_q   <= cls_d;
+      if (state_q == ClsIdle) begin
+        fault_q <= 1'b0;
+      end else if (state_q inside {ClsHoldReq, ClsHoldWait, ClsRun}) begin
+        fault_q <= fault;
+      end
+      if (start) begin
+        held_q <= 1'b1;
+      end else if (finish) begin
+        held_q <= 1'b0;
+      end
+      release_q <= finish || (hold_refused && hold_ok_i);
+    end
+  end
+
+  assign hold_req_o = (state_q == ClsHoldReq);
+  assign release_o  = release_q;
+
+  // WORD READS
+  lh_class_fetch #(
+      .Depth(FifoDepth)
+  ) u_fetch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start),
+      .fifo_count_i(fifo_count),
+      .cs_req_o(cs_req_o),
+      .cs_addr_o(cs_addr_o),
+      .cs_gnt_i(cs_gnt_i),
+      .cs_rvalid_i(cs_rvalid_i),
+      .idle_o(fetch_idle)
+  );
+
+  lh_fifo #(
+      .Width(PayloadW),
+      .Depth(FifoDepth)
+  ) u_words (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(1'b0),
+      .in_valid_i(cs_rvalid_i),
+      .in_ready_o(fifo_ready),
+      .in_data_i(cs_rdata_i),
+      .out_valid_o(word_valid),
+      .out_ready_i(word_pop),
+      .out_data_o(word),
+      .count_o(fifo_count)
+  );
+
+  // NETWORK
+  lh_class_core u_core (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start),
+      .ch_i(rec_ch_i),
+      .word_valid_i(word_valid),
+      .word_i(word),
+      .word_pop_o(word_pop),
+      .done_o(core_done),
+      .class_o(core_class),
+      .idle_o(core_idle)
+  );
+
+  // ASSERTIONS
+  logic [NumCh*$bits(lh_ch_result_t)-1:0] ch_flat;
+  always_comb begin
+    for (int c = 0; c < NumCh; c++) begin
+      ch_flat[c*$bits(lh_ch_result_t)+:$bits(lh_ch_result_t)] = rec_ch_i[c];
+    end
+  end
+
+  `LH_ASSERT_HANDSHAKE(ClassOutHandshake, rec_valid_o, rec_ready_i, {rec_hdr_o, ch_flat}, clk_i,
+                       rst_ni)
+  `LH_ASSERT_HANDSHAKE(ClassInHandshake, rec_valid_i, rec_ready_o, {rec_hdr_i, ch_flat}, clk_i,
+                       rst_ni)
+  `LH_ASSERT(ClassInputHeld, (state_q != ClsIdle) |-> rec_valid_i && is_event, clk_i, rst_ni)
+  `LH_ASSERT(ClassRecTypeLegal, rec_valid_i |-> (rec_hdr_i.rtype inside {RecEvent, RecOverflow}),
+             clk_i, rst_ni)
+  `LH_ASSERT(ClassHoldAnswered, (state_q == ClsHoldWait) |-> hold_done_i, clk_i, rst_ni)
+  `LH_ASSERT(ClassNoStrayHoldDone, hold_done_i |-> (state_q == ClsHoldWait), clk_i, rst_ni)
+  `LH_ASSERT(ClassHeldInRun, held_q == (state_q == ClsRun), clk_i, rst_ni)
+  `LH_ASSERT(ClassWordRoom, cs_rvalid_i |-> fifo_ready, clk_i, rst_ni)
+  `LH_ASSERT(ClassReadsOnlyInRun, (cs_req_o || cs_rvalid_i) |-> (state_q == ClsRun), clk_i, rst_ni)
+  `LH_ASSERT(ClassFinishDrained, finish |-> (fetch_idle && !word_valid), clk_i, rst_ni)
+  `LH_ASSERT(ClassIdleBetween, (state_q != ClsRun) |-> (core_idle && fetch_idle), clk_i, rst_ni)
+  `LH_ASSERT(ClassEventNotPassed, (rec_valid_o && is_event) |-> (state_q == ClsOut), clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(ClassValidKnown, {rec_valid_o, rec_ready_o}, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(ClassHoldKnown, {hold_req_o, release_o, cs_req_o}, clk_i, rst_ni)
+  `LH_COVER(ClassRefused, hold_refused, clk_i, rst_ni)
+  `LH_COVER(ClassFaultInRun, finish && fault, clk_i, rst_ni)
+  `LH_COVER(ClassOverflowAfterEvent, pass && $past(state_q == ClsOut), clk_i, rst_ni)
+
+endmodule
