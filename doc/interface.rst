@@ -286,6 +286,18 @@ It then streams ``x[n] = s[T - 512 + n] - b`` for ``n = 0 .. 2047`` (15-bit sign
 complex sequence ``z[m] = x[2m] + j x[2m+1]``, ``m = 0 .. 1023``, through the forward
 transform, the filter and the inverse transform.
 
+A pass that fails a datapath check (see Datapath checks) is re-run from the ring once, with
+the same window and the same set hold. The re-run is the next pass the scheduler issues. It
+goes ahead of the next set hold and of the next event start, so it can fall between the
+remaining passes of its own event or between those of the next event. Channel results
+therefore complete out of channel order, and records still leave in sequence order. A
+re-run channel carries the "retried" flag and the AMP, CHI2, DELAY, BASELINE, saturated and
+uncorrectable values of its second run, with "check failed" if that run fails too. While a
+re-run waits or runs before the ring takes it, it counts ``PASS`` in ``W``. An overrun of the
+event drops a waiting re-run, and its channel carries only the overrun flag. CNT_RETRY counts
+the re-runs taken by the ring, and CNT_CHECK_FAIL every failed result that arrives while its
+channel still waits for it, first runs and re-runs alike.
+
 Transform arithmetic
 --------------------
 

@@ -57,9 +57,9 @@ intact.
 The window reader issues the 512 reads from the same word, modulo 1,024, as long as its 8-word
 prefetch FIFO has room for every read in flight. Read, decode and baseline subtraction are
 three registered stages. A frame is offered once two of its words are buffered, and each word
-gives two beats (lanes 0 and 1, then 2 and 3). ``stat_valid_o`` pulses when the last window
-word is decoded, before its last beat. The baseline words are the first 128 window words, so
-``uncorr`` is taken from the window read alone.
+gives two beats (lanes 0 and 1, then 2 and 3). ``stat_valid_o`` pulses in the cycle after the
+last beat of the frame. The baseline words are the first 128 window words, so ``uncorr`` is
+taken from the window read alone.
 
 Each bank grants one access per cycle in this order: the write, the window reader, the
 pre-reader, the scrub read or write-back. A write holds a window read for one cycle, at most
@@ -69,6 +69,26 @@ the cycles the window reader leaves free.
 
 Reset clears the packer, both readers, the scrubber with its spans, the FIFO and the pulse
 counters, and leaves the RAMs.
+
+Baseline check
+--------------
+
+The baseline and the subtraction are computed twice from separately registered operands, and
+the outgoing samples are compared with the second copy:
+
+* The pre-reader registers the decoded lanes a second time and keeps a second running sum.
+  Both are stored inverted, so that synthesis cannot merge their flops with the main copy.
+* The window reader takes the second baseline into its own register and carries it down the
+  read pipeline beside the first, together with a second, inverted register of the decoded
+  samples. Both ride through the prefetch FIFO with the word.
+* At the output every beat is recomputed as sample minus baseline from the second copy and
+  compared with the outgoing ``x_even`` and ``x_odd``. The last beat also compares the
+  baseline reported in the status with the second baseline.
+
+Any mismatch in a frame sets ``check_fail`` in its status, which is why the status waits for
+the last beat. The code word registers need no copy, because a flipped bit there is corrected
+by the decoder like a RAM error. A Yosys ``synth -flatten`` of the two readers alone keeps all
+753 flops the copies add, 79 in the pre-reader and 674 in the window reader.
 
 Scrub
 -----
@@ -119,6 +139,12 @@ window of one pass, until the scrub reads a chosen word. It covers these cases:
   cancels the write-back when the write comes before it;
 * a window read lands between the scrub read and its write-back.
 
+Six further passes, each on idle readers, get one register upset by hierarchical write: a
+bit of either running sum during the pre-read, of either baseline register during the window
+read, of a decoded sample, and of an outgoing sample in the FIFO head. The check requires
+``check_fail`` on each of them and on no other pass. An upset of the second copy must leave
+every sample exact, and one of a single sample must move exactly one value.
+
 The model in ``check.py`` follows the scrub rules above and predicts every scrub read request,
 every RAM write and every error pulse, and the RAM contents are compared with it at the end.
 
@@ -130,6 +156,8 @@ every RAM write and every error pulse, and the RAM contents are compared with it
      - Cycles
    * - Pass accepted to first beat offered, readers idle
      - 141, or 142 when a write holds a read
+   * - Last beat of a frame to its status
+     - 1
    * - Last beat of a frame to the next frame offered, pass already accepted
      - 1
    * - First to last beat of a frame

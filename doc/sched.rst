@@ -4,8 +4,8 @@ lh_sched scheduler
 ``lh_sched`` numbers every trigger, decides admission, keeps the event queue, issues one pass
 per enabled channel and hands record descriptors to ``lh_out`` in sequence order. The arrival
 pipeline sits in ``lh_sched_admit``, the 16 entries with their runs, pile-up compares, start
-pointer, lock and descriptor output in ``lh_sched_queue``, and the dispatcher, the four pass ids
-and two result slots in ``lh_sched_pass``.
+pointer, lock and descriptor output in ``lh_sched_queue``, and the dispatcher with its retries,
+the four pass ids and two result slots in ``lh_sched_pass``.
 
 Normal operation
 ----------------
@@ -23,9 +23,32 @@ then sends ``hold_req_o`` for the lowest remaining channel, offers the pass once
 ``hold_ok_i`` is seen, and moves on when the ring takes it.
 
 A descriptor is offered once every enabled channel is final, and frees its result slot when it
-is taken. While both slots wait on the output no event starts, and waiting events turn late.
-An event record is also held until ``now`` of the cycle before reaches ``T + 1672``, because a
-mark can arrive ``8 * 15 + 16`` periods after its firing, later than a short event finishes.
+is taken. Channels of an event may turn final in any order, because of retries, but descriptors
+still leave in sequence order. While both slots wait on the output no event starts, and waiting
+events turn late. An event record is also held until ``now`` of the cycle before reaches
+``T + 1672``, because a mark can arrive ``8 * 15 + 16`` periods after its firing, later than a
+short event finishes.
+
+Retries
+-------
+
+A result whose check failed, either ``res_i.check_fail`` or ``check_fail`` in the ring stat of
+the same run, is not final on the first run of a pass. The pass keeps its id and its set hold,
+the channel gets the "retried" flag, and the re-run waits for the dispatcher. The dispatcher
+offers a waiting re-run before its next hold request and before the next event start, so a
+re-run goes in as the next pass to issue. It may land behind the passes already offered by
+its own event or between the passes of the next one. The re-run reuses the id, channel and
+``T`` of the first run, and its stat and result replace those of the first run. A second
+failure is final with "check failed" and the second run's values.
+
+A retry is charged like any other pass. While one waits or is offered it adds ``PASS`` to the
+work ``W`` of the raise, so that later arrivals see the delay it causes. ``retry_o`` pulses in
+the cycle after a re-run pass is taken, and ``check_fail_o`` in the cycle after every failed
+result that is not dropped. ``lh_out`` counts them in CNT_RETRY and CNT_CHECK_FAIL.
+
+An overrun of the event drops a waiting re-run at once, frees its id and gives its hold back,
+and the channel carries only the overrun flag. A re-run already offered stays valid until the
+ring takes it, and its result is dropped like that of any other pass of the event.
 
 Timing rules
 ------------
@@ -50,8 +73,16 @@ The testbench reference follows these rules, which the specification leaves open
        refusal that joins the last entry keeps it even if its last descriptor is taken in
        cycle ``a + 1``.
    * - Start
-     - In cycle ``p + 1``, if the previous event resolved its last channel by ``p`` and a slot
-       was freed by ``p``. The late check uses ``now`` of cycle ``p``.
+     - In cycle ``p + 1``, if the previous event resolved its last channel by ``p``, a slot
+       was freed by ``p`` and no retry waits or is offered in ``p + 1``. The late check uses
+       ``now`` of cycle ``p``.
+   * - Retry
+     - A failed first result in cycle ``r`` waits from ``r + 1``. In the first cycle from then
+       on in which the dispatcher is idle or would ask for a hold, it picks the waiting retry
+       with the lowest id, and offers it in the next cycle. No hold is asked for and no event
+       starts while a retry waits or is offered.
+   * - Raise with retries
+     - ``W`` also counts ``PASS`` for every retry that waits or is offered in cycle ``p``.
    * - Pile-up
      - A mark or trigger arriving in cycle ``a`` flags every queued event whose descriptor was
        not offered by ``a + 1``. The latest pulse register keeps the largest index seen.
@@ -62,14 +93,18 @@ The testbench reference follows these rules, which the specification leaves open
    * - Lock
      - Follows the oldest unfinished event two cycles after a channel turns final.
    * - Release
-     - One cycle after the result. A hold answered after an overrun is given back at once.
+     - One cycle after a final or dropped result. A hold answered after an overrun is given
+       back at once. A retry dropped by an overrun in cycle ``v``, including one failed in
+       ``v``, gives its hold back within 8 cycles, after result releases and the answered
+       hold, in id order.
 
 An overrun channel carries only the overrun flag and zero values, and later stats and results
 of its pass are dropped. ``EVENT_CYCLES`` is the number of cycles from the first pass taken to
-the cycle in which the last channel turned final. It is updated two cycles later. An assertion
-checks the charge claim of the specification: the last channel of an event turns final by the
-end of period ``max(s, f) + C``, with ``s`` its start period and ``f`` the period in which the
-previous event finished.
+the cycle in which the last channel turned final, retries included. It is updated two cycles
+later. An assertion checks the charge claim of the specification: the last channel of an event
+turns final by the end of period ``max(s, f) + C + r * PASS``, with ``s`` its start period,
+``f`` the period in which the previous event finished and ``r`` the number of its channels
+that were retried.
 
 Testbench
 ---------
@@ -77,13 +112,26 @@ Testbench
 ``tb_sched`` drives the stimulus from ``prep.py`` with behavioural ring, filter and store
 responders and a backpressuring record sink, at 64 cycles per period, and logs every transfer.
 ``check.py`` replays the log through a reference of the rules above and compares every
-descriptor field, hold, pass, release, lock value, ``seq_next_o`` and ``EVENT_CYCLES``.
+descriptor field, hold, pass, retry offer, release, lock value, counter pulse, ``seq_next_o``
+and ``EVENT_CYCLES``. It also requires every hold request and retry offer in the exact cycle
+the rules give, and an empty queue before the resets at the end.
 
 The scenarios cover refusal runs, back-to-back arrivals, a full queue with one channel every
 90 periods, late starts under a stalled output, pile-up on both window edges and out of order,
 sets not valid, a begin racing a hold, a set degraded during a pass, overruns in several phases,
-a random mix, and a reset in mid-traffic followed by a trigger in the next cycle.
+a random mix, and a reset in mid-traffic followed by a trigger in the next cycle. Outside the
+queue-full case, whose filter is slower than the pass charge, the responders fail 3% of the
+results and 2% of the stats at random. The retry scenarios add:
 
-The retry after a failed check is not built yet. A result with ``check_fail`` gets the "check
-failed" flag at once. The latest pulse register is dropped once it is 65,536 periods behind
-``now``, which no test reaches.
+* a failed first run at every channel position, double failures, failures in the stat alone
+  and in both runs' stats, and three retries in one event;
+* failures of the last channels while the next event issues its passes;
+* an overrun with one retry offered and one waiting (the two near-deadline failures of design
+  review case DR11), and an overrun in the cycle of the failed result;
+* a failed result one cycle before, at and after the cycle in which the next event may start;
+* a waiting retry whose charge makes the raise refuse a marginal arrival;
+* frequent failures with the record output taking one cycle in seven;
+* a reset while a retry waits.
+
+The latest pulse register is dropped once it is 65,536 periods behind ``now``, which no test
+reaches.

@@ -58,6 +58,7 @@ module lh_ring
   logic job_ready;
   lh_pass_cmd_t job_cmd;
   logic [SampleW-1:0] job_baseline;
+  logic [SampleW-1:0] job_check;
   logic pre_cor, pre_unc;
   logic win_cor, win_unc;
   logic scrub_cor, scrub_unc;
@@ -137,6 +138,7 @@ module lh_ring
       .job_ready_i   (job_ready),
       .job_cmd_o     (job_cmd),
       .job_baseline_o(job_baseline),
+      .job_check_o   (job_check),
       .cor_o         (pre_cor),
       .unc_o         (pre_unc)
   );
@@ -149,6 +151,7 @@ module lh_ring
       .job_ready_o   (job_ready),
       .job_cmd_i     (job_cmd),
       .job_baseline_i(job_baseline),
+      .job_check_i   (job_check),
       .rd_req_o      (rd_req[ReaderWin]),
       .rd_ch_o       (rd_ch[ReaderWin]),
       .rd_addr_o     (rd_addr[ReaderWin]),

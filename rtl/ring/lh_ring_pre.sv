@@ -18,6 +18,7 @@ module lh_ring_pre
     input  logic                         job_ready_i,
     output lh_pass_cmd_t                 job_cmd_o,
     output logic         [  SampleW-1:0] job_baseline_o,
+    output logic         [  SampleW-1:0] job_check_o,
     output logic                         cor_o,
     output logic                         unc_o
 );
@@ -55,6 +56,9 @@ module lh_ring_pre
   logic sum_valid_q;
   logic signed [LaneSumW-1:0] lane_sum_q;
   logic signed [AccW-1:0] acc_q;
+  logic [Lanes-1:0][SampleW-1:0] check_word_q;  // inverted lanes
+  logic signed [AccW-1:0] check_acc_q;  // inverted sum
+  logic signed [LaneSumW-1:0] check_lane_sum;
   logic cor_q, unc_q;
   logic take;
   logic handoff;
@@ -129,6 +133,8 @@ module lh_ring_pre
   );
 
   // SUM
+  // The check copy keeps the decoded lanes and its running sum inverted, so that synthesis
+  // cannot merge its flops with those of the main copy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_valid_q <= 1'b0;
@@ -148,6 +154,21 @@ module lh_ring_pre
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      check_word_q <= '0;
+    end else if (code_valid_q) begin
+      check_word_q <= ~word.lane;
+    end
+  end
+
+  always_comb begin
+    check_lane_sum = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      check_lane_sum = check_lane_sum + LaneSumW'($signed(~check_word_q[l]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       acc_q    <= '0;
       summed_q <= '0;
     end else if (take) begin
@@ -161,6 +182,16 @@ module lh_ring_pre
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_acc_q <= '1;
+    end else if (take) begin
+      check_acc_q <= '1;
+    end else if (sum_valid_q) begin
+      check_acc_q <= ~(~check_acc_q + AccW'(check_lane_sum));
+    end
+  end
+
   assign cor_o = cor_q;
   assign unc_o = unc_q;
 
@@ -168,12 +199,13 @@ module lh_ring_pre
   assign job_valid_o = (state_q == PreHold);
   assign job_cmd_o = cmd_q;
   assign job_baseline_o = acc_q[AccW-1:BaseShift];
+  assign job_check_o = ~check_acc_q[AccW-1:BaseShift];
 
   `LH_ASSERT(PreAcceptIdle, accept_q |-> (state_q == PreIdle), clk_i, rst_ni)
   `LH_ASSERT(PrePassKnown, pass_valid_i |-> !$isunknown(pass_i), clk_i, rst_ni)
   `LH_ASSERT(PreNoStrayReturn, sum_valid_q |-> (state_q == PreRead), clk_i, rst_ni)
-  `LH_ASSERT_HANDSHAKE(PreJobHandshake, job_valid_o, job_ready_i, {job_cmd_o, job_baseline_o},
-                       clk_i, rst_ni)
+  `LH_ASSERT_HANDSHAKE(PreJobHandshake, job_valid_o, job_ready_i, {job_cmd_o, job_baseline_o,
+                                                                   job_check_o}, clk_i, rst_ni)
   `LH_ASSERT(PreHandoffIdle, handoff |=> (state_q == PreIdle), clk_i, rst_ni)
   `LH_ASSERT(PreChannelInRange, rd_req_o |-> (rd_ch_o < ChW'(NumCh)), clk_i, rst_ni)
 

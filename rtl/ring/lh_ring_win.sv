@@ -10,6 +10,7 @@ module lh_ring_win
     output logic                          job_ready_o,
     input  lh_pass_cmd_t                  job_cmd_i,
     input  logic          [  SampleW-1:0] job_baseline_i,
+    input  logic          [  SampleW-1:0] job_check_i,
     output logic                          rd_req_o,
     output logic          [      ChW-1:0] rd_ch_o,
     output logic          [RingAddrW-1:0] rd_addr_o,
@@ -43,15 +44,23 @@ module lh_ring_win
     logic signed [SampleW-1:0] baseline;
   } tag_t;
 
+  // check copy of a word: inverted samples and the second baseline
+  typedef struct packed {
+    logic [Lanes-1:0][SampleW-1:0] lane_n;
+    logic signed [SampleW-1:0] baseline;
+  } check_t;
+
   typedef struct packed {
     logic [PassIdW-1:0] id;
     logic last;
     logic [Lanes-1:0][DiffW-1:0] x;
+    check_t check;
   } fifo_word_t;
 
   logic [PassIdW-1:0] id_q;
   logic [ChW-1:0] ch_q;
   logic [SampleW-1:0] baseline_q;
+  logic [SampleW-1:0] check_base_q;
   logic active_q;
   logic [RingAddrW-1:0] addr_q;
   logic [IssueW-1:0] issued_q;
@@ -65,6 +74,11 @@ module lh_ring_win
   word_t dec_word, word_q;
   logic dec_cor, dec_unc;
   logic word_cor_q, word_unc_q;
+  logic [SampleW-1:0] ret_check_q, code_check_q, data_check_q;
+  logic [Lanes-1:0][SampleW-1:0] check_lane_n_q;
+  logic signed [DiffW-1:0] check_even, check_odd;
+  logic beat_mismatch;
+  logic mismatch_seen_q;
 
   logic sat_seen_q, unc_seen_q;
   logic stat_valid_q;
@@ -84,19 +98,21 @@ module lh_ring_win
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_q       <= '0;
-      ch_q       <= '0;
-      baseline_q <= '0;
-      active_q   <= 1'b0;
-      addr_q     <= '0;
-      issued_q   <= '0;
+      id_q         <= '0;
+      ch_q         <= '0;
+      baseline_q   <= '0;
+      check_base_q <= '0;
+      active_q     <= 1'b0;
+      addr_q       <= '0;
+      issued_q     <= '0;
     end else if (take) begin
-      id_q       <= job_cmd_i.id;
-      ch_q       <= job_cmd_i.ch;
-      baseline_q <= job_baseline_i;
-      active_q   <= 1'b1;
-      addr_q     <= job_cmd_i.t[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
-      issued_q   <= '0;
+      id_q         <= job_cmd_i.id;
+      ch_q         <= job_cmd_i.ch;
+      baseline_q   <= job_baseline_i;
+      check_base_q <= job_check_i;
+      active_q     <= 1'b1;
+      addr_q       <= job_cmd_i.t[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
+      issued_q     <= '0;
     end else if (grant) begin
       addr_q   <= addr_q + 1'b1;
       issued_q <= issued_q + 1'b1;
@@ -116,17 +132,21 @@ module lh_ring_win
   // READ PIPELINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_q        <= 1'b0;
-      code_valid_q <= 1'b0;
-      data_valid_q <= 1'b0;
-      ret_tag_q    <= '0;
-      ret_ch_q     <= '0;
-      code_tag_q   <= '0;
-      data_tag_q   <= '0;
-      code_q       <= '0;
-      word_q       <= '0;
-      word_cor_q   <= 1'b0;
-      word_unc_q   <= 1'b0;
+      ret_q          <= 1'b0;
+      code_valid_q   <= 1'b0;
+      data_valid_q   <= 1'b0;
+      ret_tag_q      <= '0;
+      ret_ch_q       <= '0;
+      code_tag_q     <= '0;
+      data_tag_q     <= '0;
+      code_q         <= '0;
+      word_q         <= '0;
+      word_cor_q     <= 1'b0;
+      word_unc_q     <= 1'b0;
+      ret_check_q    <= '0;
+      code_check_q   <= '0;
+      data_check_q   <= '0;
+      check_lane_n_q <= '0;
     end else begin
       ret_q        <= grant;
       code_valid_q <= ret_q;
@@ -136,14 +156,18 @@ module lh_ring_win
         ret_tag_q.id       <= id_q;
         ret_tag_q.last     <= (issued_q == IssueW'(WinWords - 1));
         ret_tag_q.baseline <= baseline_q;
+        ret_check_q        <= check_base_q;
       end
       if (ret_q) begin
-        code_tag_q <= ret_tag_q;
-        code_q     <= rdata_i[ret_ch_q];
+        code_tag_q   <= ret_tag_q;
+        code_check_q <= ret_check_q;
+        code_q       <= rdata_i[ret_ch_q];
       end
       if (code_valid_q) begin
-        data_tag_q <= code_tag_q;
-        word_q     <= dec_word;
+        data_tag_q     <= code_tag_q;
+        data_check_q   <= code_check_q;
+        word_q         <= dec_word;
+        check_lane_n_q <= ~dec_word.lane;
       end
       word_cor_q <= code_valid_q && dec_cor;
       word_unc_q <= code_valid_q && dec_unc;
@@ -161,24 +185,38 @@ module lh_ring_win
   assign unc_o = word_unc_q;
 
   // BASELINE SUBTRACTION
+  // The check copy of the samples and of the baseline rides with each word, and the second
+  // subtraction is made at the output, so that the FIFO and the beat selection are covered.
   always_comb begin
     push_word.id   = data_tag_q.id;
     push_word.last = data_tag_q.last;
     for (int l = 0; l < Lanes; l++) begin
       push_word.x[l] = DiffW'($signed(word_q.lane[l])) - DiffW'($signed(data_tag_q.baseline));
     end
+    push_word.check.lane_n   = check_lane_n_q;
+    push_word.check.baseline = data_check_q;
   end
 
   // PASS STATUS
   // The baseline words are the first 128 window words, so the window read alone sets uncorr.
+  // The status leaves after the last beat, once every beat has been compared.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_seen_q   <= 1'b0;
-      unc_seen_q   <= 1'b0;
-      stat_valid_q <= 1'b0;
-      stat_q       <= '0;
+      sat_seen_q      <= 1'b0;
+      unc_seen_q      <= 1'b0;
+      stat_valid_q    <= 1'b0;
+      stat_q          <= '0;
+      mismatch_seen_q <= 1'b0;
     end else begin
-      stat_valid_q <= data_valid_q && data_tag_q.last;
+      stat_valid_q <= beat && win_o.last;
+      if (beat) begin
+        if (win_o.last) begin
+          mismatch_seen_q   <= 1'b0;
+          stat_q.check_fail <= mismatch_seen_q || beat_mismatch;
+        end else begin
+          mismatch_seen_q <= mismatch_seen_q || beat_mismatch;
+        end
+      end
       if (data_valid_q) begin
         if (data_tag_q.last) begin
           sat_seen_q <= 1'b0;
@@ -227,6 +265,21 @@ module lh_ring_win
   assign win_o.x_even = phase_q ? head.x[2] : head.x[0];
   assign win_o.x_odd = phase_q ? head.x[3] : head.x[1];
 
+  // OUTPUT CHECK
+  // The last beat also compares the reported baseline with the check copy.
+  assign check_even = (phase_q ? DiffW'($signed(
+      ~head.check.lane_n[2]
+  )) : DiffW'($signed(
+      ~head.check.lane_n[0]
+  ))) - DiffW'(head.check.baseline);
+  assign check_odd = (phase_q ? DiffW'($signed(
+      ~head.check.lane_n[3]
+  )) : DiffW'($signed(
+      ~head.check.lane_n[1]
+  ))) - DiffW'(head.check.baseline);
+  assign beat_mismatch = (win_o.x_even != check_even) || (win_o.x_odd != check_odd) ||
+      (win_o.last && (stat_q.baseline != head.check.baseline));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -243,6 +296,7 @@ module lh_ring_win
   `LH_ASSERT(WinJobKnown, job_valid_i |-> !$isunknown(job_cmd_i), clk_i, rst_ni)
   `LH_ASSERT(WinChannelInRange, rd_req_o |-> (rd_ch_o < ChW'(NumCh)), clk_i, rst_ni)
   `LH_ASSERT(WinStatOneCycle, stat_valid_o |-> !$past(stat_valid_o), clk_i, rst_ni)
+  `LH_ASSERT(WinStatKnown, stat_valid_o |-> !$isunknown(stat_o), clk_i, rst_ni)
   `LH_COVER(WinStallBeforeFirst, win_valid_o && !win_ready_i && !running_q, clk_i, rst_ni)
 
 endmodule

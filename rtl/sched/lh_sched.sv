@@ -27,6 +27,8 @@ module lh_sched
     output logic                        release_o,
     output logic          [ SetIdW-1:0] release_set_o,
     input  logic          [NumSets-1:0] degraded_i,
+    output logic                        retry_o,
+    output logic                        check_fail_o,
     output logic                        lock_valid_o,
     output logic          [  SidxW-1:0] lock_sidx_o,
     input  logic                        overrun_i,
@@ -169,6 +171,8 @@ module lh_sched
       .release_o(release_o),
       .release_set_o(release_set_o),
       .degraded_i(degraded_i),
+      .retry_o(retry_o),
+      .check_fail_o(check_fail_o),
       .slot_done_o(slot_done),
       .slot_ch_o(slot_ch),
       .event_cycles_o(event_cycles_o)

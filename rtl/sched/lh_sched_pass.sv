@@ -1,4 +1,4 @@
-// Pass dispatch with set holds and pass ids, and per-event channel result assembly.
+// Pass dispatch with set holds, pass ids and retries, and per-event channel result assembly.
 `include "lh_assert.svh"
 
 module lh_sched_pass
@@ -40,17 +40,21 @@ module lh_sched_pass
     output logic                         release_o,
     output logic          [  SetIdW-1:0] release_set_o,
     input  logic          [ NumSets-1:0] degraded_i,
+    // counters
+    output logic                         retry_o,
+    output logic                         check_fail_o,
     // results
     output logic          [NumSlots-1:0] slot_done_o,
     output lh_ch_result_t                slot_ch_o      [NumSlots][NumCh],
     output logic          [        31:0] event_cycles_o
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DispIdle,
     DispSelect,
     DispHold,
-    DispPass
+    DispPass,
+    DispRetry
   } disp_state_e;
 
   // PASS IDS
@@ -58,8 +62,14 @@ module lh_sched_pass
   logic [NumIds-1:0] id_held_q;
   logic [NumIds-1:0] id_discard_q;
   logic [NumIds-1:0] id_degraded_q;
+  logic [NumIds-1:0] id_rerun_q;  // second run of the pass
+  logic [NumIds-1:0] id_retry_q;  // re-run waiting for the dispatcher
+  logic [NumIds-1:0] id_stat_fail_q;
+  logic [NumIds-1:0] id_owed_q;  // release owed by a retry cancelled in an overrun
   logic [ChW-1:0] id_ch_q[NumIds];
   logic [SlotW-1:0] id_slot_q[NumIds];
+  logic [SidxW-1:0] id_t_q[NumIds];
+  logic [SetIdW-1:0] id_owed_set_q[NumIds];
 
   logic id_free;
   logic [PassIdW-1:0] free_id;
@@ -85,6 +95,9 @@ module lh_sched_pass
   logic first_q;
   logic stop_q;
   logic [WorkW-1:0] charge_q, charge_d;
+  logic [PassIdW-1:0] retry_id_q;
+  logic [ChW-1:0] retry_ch_q;
+  logic [SidxW-1:0] retry_t_q;
 
   logic [ChW-1:0] next_ch;
   logic [NumCh-1:0] ch_bit;
@@ -96,6 +109,13 @@ module lh_sched_pass
   logic accept;
   logic resolve;
   logic [WorkW-1:0] resolve_charge;
+  logic [NumIds-1:0] stop_id;
+  logic [NumIds-1:0] pickable;
+  logic pick;
+  logic [PassIdW-1:0] pick_id;
+  logic retry_accept;
+  logic event_active;
+  logic [PassIdW:0] retry_count;
 
   always_comb begin
     next_ch = '0;
@@ -106,9 +126,36 @@ module lh_sched_pass
     end
   end
 
+  // RETRY PICK
+  // A pending retry goes ahead of the next hold request and of the next event start. A retry
+  // cancelled by an overrun in this cycle is not picked.
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      stop_id[i] = stop_i && id_busy_q[i] && (id_slot_q[i] == stop_slot_i);
+    end
+    pickable = id_retry_q & ~stop_id;
+    pick_id  = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (pickable[i]) begin
+        pick_id = PassIdW'(i);
+      end
+    end
+  end
+
+  assign pick = ((state_q == DispIdle) || (state_q == DispSelect)) && (pickable != '0);
+  assign retry_accept = (state_q == DispRetry) && pass_ready_i;
+
+  always_comb begin
+    retry_count = (PassIdW + 1)'(state_q == DispRetry);
+    for (int i = 0; i < NumIds; i++) begin
+      retry_count = retry_count + (PassIdW + 1)'(id_retry_q[i]);
+    end
+  end
+
   assign ch_bit = NumCh'(1) << ch_q;
-  assign stop_here = stop_i && (stop_slot_i == slot_q) && (state_q != DispIdle);
-  assign reserve = (state_q == DispSelect) && (mask_q != '0) && id_free;
+  assign event_active = (state_q != DispIdle) && ((state_q != DispRetry) || (mask_q != '0));
+  assign stop_here = stop_i && (stop_slot_i == slot_q) && event_active;
+  assign reserve = (state_q == DispSelect) && (mask_q != '0) && id_free && (id_retry_q == '0);
   assign held = (state_q == DispHold) && hold_done_i && hold_ok_i && !stop_q && !stop_here;
   assign no_coef = (state_q == DispHold) && hold_done_i && !hold_ok_i && !stop_q;
   assign abort = (state_q == DispHold) && hold_done_i && hold_ok_i && (stop_q || stop_here);
@@ -118,10 +165,12 @@ module lh_sched_pass
 
   assign hold_req_o = reserve;
   assign hold_set_o = SetIdW'(next_ch);
-  assign pass_valid_o = (state_q == DispPass);
-  assign pass_o = '{id: id_q, ch: ch_q, t: t_q};
-  assign idle_o = (state_q == DispIdle);
-  assign active_charge_o = charge_q;
+  assign pass_valid_o = (state_q == DispPass) || (state_q == DispRetry);
+  assign pass_o = (state_q == DispRetry) ?
+      '{id: retry_id_q, ch: retry_ch_q, t: retry_t_q} :
+      '{id: id_q, ch: ch_q, t: t_q};
+  assign idle_o = (state_q == DispIdle) && (id_retry_q == '0);
+  assign active_charge_o = charge_q + WorkW'(retry_count) * WorkW'(PassPeriods);
 
   always_comb begin
     state_d  = state_q;
@@ -129,14 +178,18 @@ module lh_sched_pass
     charge_d = charge_q;
     unique case (state_q)
       DispIdle: begin
-        if (start_i) begin
+        if (pick) begin
+          state_d = DispRetry;
+        end else if (start_i) begin
           state_d  = (start_ch_en_i != '0) ? DispSelect : DispIdle;
           mask_d   = start_ch_en_i;
           charge_d = WorkW'(start_charge_i);
         end
       end
       DispSelect: begin
-        if (mask_q == '0) begin
+        if (pick) begin
+          state_d = DispRetry;
+        end else if (mask_q == '0) begin
           state_d = DispIdle;
         end else if (reserve) begin
           state_d = DispHold;
@@ -158,6 +211,11 @@ module lh_sched_pass
         if (pass_ready_i) begin
           mask_d  = mask_q & ~ch_bit;
           state_d = (stop_q || (mask_d == '0)) ? DispIdle : DispSelect;
+        end
+      end
+      DispRetry: begin
+        if (pass_ready_i) begin
+          state_d = (mask_q == '0) ? DispIdle : DispSelect;
         end
       end
       default: state_d = DispIdle;
@@ -189,6 +247,9 @@ module lh_sched_pass
       first_q <= 1'b0;
       stop_q <= 1'b0;
       charge_q <= '0;
+      retry_id_q <= '0;
+      retry_ch_q <= '0;
+      retry_t_q <= '0;
     end else begin
       state_q  <= state_d;
       mask_q   <= mask_d;
@@ -210,10 +271,18 @@ module lh_sched_pass
         ch_q <= next_ch;
         id_q <= free_id;
       end
+      if (pick) begin
+        retry_id_q <= pick_id;
+        retry_ch_q <= id_ch_q[pick_id];
+        retry_t_q  <= id_t_q[pick_id];
+      end
     end
   end
 
   // ID TABLE
+  logic [NumCh-1:0] slot_en_q[NumSlots];
+  logic [NumCh-1:0] slot_final_q[NumSlots];
+  lh_ch_result_t slot_res_q[NumSlots][NumCh];
   logic [NumIds-1:0] res_id_bit;
   logic res_known;
   logic res_apply;
@@ -223,6 +292,11 @@ module lh_sched_pass
   logic [ChW-1:0] stat_ch;
   logic [SlotW-1:0] stat_slot;
   logic res_degraded;
+  logic res_fail;
+  logic res_live;
+  logic retry_set;
+  logic res_release;
+  logic [NumIds-1:0] cancel;
 
   assign res_id_bit = res_valid_i ? (NumIds'(1) << res_i.id) : '0;
   assign res_ch = id_ch_q[res_i.id];
@@ -231,6 +305,20 @@ module lh_sched_pass
   assign stat_slot = id_slot_q[stat_i.id];
   assign res_known = res_valid_i && id_busy_q[res_i.id];
   assign res_degraded = id_degraded_q[res_i.id] || degraded_i[res_ch];
+  assign res_fail = res_i.check_fail || id_stat_fail_q[res_i.id];
+
+  // RETRY DECISION
+  // A first run that failed keeps its id and its hold and waits for the dispatcher. An overrun
+  // of its event in the same cycle cancels it at once, and the hold is given back later.
+  assign res_live = res_known && !id_discard_q[res_i.id] && !slot_final_q[res_slot][res_ch];
+  assign retry_set = res_live && res_fail && !id_rerun_q[res_i.id];
+  assign res_release = res_known && !retry_set;
+
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      cancel[i] = stop_id[i] && (id_retry_q[i] || (retry_set && (res_i.id == PassIdW'(i))));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,9 +326,13 @@ module lh_sched_pass
       id_held_q <= '0;
       id_discard_q <= '0;
       id_degraded_q <= '0;
+      id_rerun_q <= '0;
+      id_retry_q <= '0;
+      id_stat_fail_q <= '0;
       for (int i = 0; i < NumIds; i++) begin
         id_ch_q[i]   <= '0;
         id_slot_q[i] <= '0;
+        id_t_q[i]    <= '0;
       end
     end else begin
       for (int i = 0; i < NumIds; i++) begin
@@ -249,14 +341,33 @@ module lh_sched_pass
           id_held_q[i] <= 1'b0;
           id_discard_q[i] <= 1'b0;
           id_degraded_q[i] <= 1'b0;
+          id_rerun_q[i] <= 1'b0;
+          id_retry_q[i] <= 1'b0;
+          id_stat_fail_q[i] <= 1'b0;
           id_ch_q[i] <= next_ch;
           id_slot_q[i] <= slot_q;
+          id_t_q[i] <= t_q;
         end else begin
           if ((no_coef || abort) && (id_q == PassIdW'(i))) begin
             id_busy_q[i] <= 1'b0;
           end
           if (res_id_bit[i]) begin
-            id_busy_q[i] <= 1'b0;
+            id_busy_q[i] <= retry_set;
+            id_stat_fail_q[i] <= 1'b0;
+            if (retry_set) begin
+              id_rerun_q[i] <= 1'b1;
+              id_retry_q[i] <= 1'b1;
+            end
+          end
+          if (stat_valid_i && (stat_i.id == PassIdW'(i)) && stat_i.check_fail) begin
+            id_stat_fail_q[i] <= 1'b1;
+          end
+          if (pick && (pick_id == PassIdW'(i))) begin
+            id_retry_q[i] <= 1'b0;
+          end
+          if (cancel[i]) begin
+            id_busy_q[i]  <= 1'b0;
+            id_retry_q[i] <= 1'b0;
           end
           if (held && (id_q == PassIdW'(i))) begin
             id_held_q[i] <= 1'b1;
@@ -273,12 +384,28 @@ module lh_sched_pass
   end
 
   // RELEASE
-  // A result and a hold given back after an overrun can meet in one cycle. The result's
-  // release goes first and the other waits one cycle.
+  // A result, a hold given back after an overrun and retries cancelled by an overrun can meet
+  // in one cycle. The result's release goes first, then the hold, then the cancelled retries
+  // in id order, one per cycle.
   logic abort_pend_q;
   logic [SetIdW-1:0] abort_set_q;
   logic release_q;
   logic [SetIdW-1:0] release_set_q;
+  logic owed_any;
+  logic [PassIdW-1:0] owed_id;
+  logic owed_take;
+
+  always_comb begin
+    owed_any = (id_owed_q != '0);
+    owed_id  = '0;
+    for (int i = NumIds - 1; i >= 0; i--) begin
+      if (id_owed_q[i]) begin
+        owed_id = PassIdW'(i);
+      end
+    end
+  end
+
+  assign owed_take = owed_any && !res_release && !abort && !abort_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,9 +413,13 @@ module lh_sched_pass
       abort_set_q <= '0;
       release_q <= 1'b0;
       release_set_q <= '0;
+      id_owed_q <= '0;
+      for (int i = 0; i < NumIds; i++) begin
+        id_owed_set_q[i] <= '0;
+      end
     end else begin
       release_q <= 1'b0;
-      if (res_known) begin
+      if (res_release) begin
         release_q <= 1'b1;
         release_set_q <= SetIdW'(res_ch);
         if (abort) begin
@@ -302,6 +433,17 @@ module lh_sched_pass
         release_q <= 1'b1;
         release_set_q <= abort_set_q;
         abort_pend_q <= 1'b0;
+      end else if (owed_take) begin
+        release_q <= 1'b1;
+        release_set_q <= id_owed_set_q[owed_id];
+      end
+      for (int i = 0; i < NumIds; i++) begin
+        if (cancel[i]) begin
+          id_owed_q[i] <= 1'b1;
+          id_owed_set_q[i] <= SetIdW'(id_ch_q[i]);
+        end else if (owed_take && (owed_id == PassIdW'(i))) begin
+          id_owed_q[i] <= 1'b0;
+        end
       end
     end
   end
@@ -309,12 +451,25 @@ module lh_sched_pass
   assign release_o = release_q;
   assign release_set_o = release_set_q;
 
-  // RESULT SLOTS
-  logic [NumCh-1:0] slot_en_q[NumSlots];
-  logic [NumCh-1:0] slot_final_q[NumSlots];
-  lh_ch_result_t slot_res_q[NumSlots][NumCh];
+  // COUNTER PULSES
+  logic retry_pulse_q;
+  logic check_fail_pulse_q;
 
-  assign res_apply = res_known && !id_discard_q[res_i.id] && !slot_final_q[res_slot][res_ch];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pulse_q <= 1'b0;
+      check_fail_pulse_q <= 1'b0;
+    end else begin
+      retry_pulse_q <= retry_accept;
+      check_fail_pulse_q <= res_live && res_fail;
+    end
+  end
+
+  assign retry_o = retry_pulse_q;
+  assign check_fail_o = check_fail_pulse_q;
+
+  // RESULT SLOTS
+  assign res_apply = res_live && !retry_set;
   assign stat_apply = stat_valid_i && id_busy_q[stat_i.id] && !id_discard_q[stat_i.id] &&
       !slot_final_q[stat_slot][stat_ch];
 
@@ -323,7 +478,7 @@ module lh_sched_pass
   always_comb begin
     res_value = slot_res_q[res_slot][res_ch];
     res_value.flags[ChFlagNoCoef] = res_i.no_coef;
-    res_value.flags[ChFlagCheckFail] = res_i.check_fail;
+    res_value.flags[ChFlagCheckFail] = res_fail;
     res_value.flags[ChFlagDegraded] = res_degraded;
     if (res_i.no_coef) begin
       res_value.amp   = '0;
@@ -366,6 +521,8 @@ module lh_sched_pass
               slot_final_q[s][c] <= 1'b1;
               slot_res_q[s][c] <= '0;
               slot_res_q[s][c].flags[ChFlagOverrun] <= 1'b1;
+            end else if (retry_set && (res_slot == SlotW'(s)) && (res_ch == ChW'(c))) begin
+              slot_res_q[s][c].flags[ChFlagRetried] <= 1'b1;
             end else if (stat_apply && (stat_slot == SlotW'(s)) && (stat_ch == ChW'(c))) begin
               slot_res_q[s][c].baseline <= stat_i.baseline;
               slot_res_q[s][c].flags[ChFlagSat] <= stat_i.sat;
@@ -434,8 +591,11 @@ module lh_sched_pass
   logic [ChargeW-1:0] slot_charge_q[NumSlots];
   logic [SidxW-1:0] charge_base[NumSlots];
   logic [SidxW-1:0] base_diff[NumSlots];
+  logic [WorkW-1:0] slot_retries_q[NumSlots];
+  logic [NumIds-1:0] retry_id_bit;
 
-  assign stat_id_bit = stat_valid_i ? (NumIds'(1) << stat_i.id) : '0;
+  assign stat_id_bit  = stat_valid_i ? (NumIds'(1) << stat_i.id) : '0;
+  assign retry_id_bit = retry_set ? (NumIds'(1) << res_i.id) : '0;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -452,14 +612,19 @@ module lh_sched_pass
       for (int s = 0; s < NumSlots; s++) begin
         start_period_q[s] <= '0;
         slot_charge_q[s]  <= '0;
+        slot_retries_q[s] <= '0;
       end
     end else begin
-      id_stat_q  <= (id_stat_q | stat_id_bit) & ~(reserve ? (NumIds'(1) << free_id) : '0);
+      id_stat_q  <= (id_stat_q | stat_id_bit) & ~(reserve ? (NumIds'(1) << free_id) : '0) &
+          ~retry_id_bit;
       now_prev_q <= now_i;
       for (int s = 0; s < NumSlots; s++) begin
         if (start_i && (start_slot_i == SlotW'(s))) begin
           start_period_q[s] <= now_i;
           slot_charge_q[s]  <= start_charge_i;
+          slot_retries_q[s] <= '0;
+        end else if (retry_set && (res_slot == SlotW'(s))) begin
+          slot_retries_q[s] <= slot_retries_q[s] + 1'b1;
         end
         if (done_rise[s] && stamped_q[s]) begin
           last_done_period_q <= now_prev_q;
@@ -484,11 +649,24 @@ module lh_sched_pass
              clk_i, rst_ni)
   `LH_ASSERT(PassChargeNoWrap, resolve |-> (charge_q >= resolve_charge), clk_i, rst_ni)
   `LH_ASSERT(PassChargeEmpty, (state_q == DispIdle) |-> (charge_q == '0), clk_i, rst_ni)
+  `LH_ASSERT(PassRetryOnce, retry_set |-> !id_rerun_q[res_i.id], clk_i, rst_ni)
+  `LH_ASSERT(PassRetryKeepsHold, (id_retry_q != '0) |-> ((id_retry_q & ~id_held_q) == '0), clk_i,
+             rst_ni)
+  `LH_ASSERT(PassCancelNotOwed, (cancel & id_owed_q) == '0, clk_i, rst_ni)
+  `LH_ASSERT(PassRetryFromIdle, pick |-> ((state_q == DispIdle) || (state_q == DispSelect)), clk_i,
+             rst_ni)
+  `LH_COVER(PassRetryBetweenPasses, pick && (state_q == DispSelect) && (mask_q != '0), clk_i,
+            rst_ni)
+  `LH_COVER(PassRetryWhileIdle, pick && (state_q == DispIdle), clk_i, rst_ni)
+  `LH_COVER(PassRetriesWaiting, retry_count > (PassIdW + 1)'(1), clk_i, rst_ni)
+  `LH_COVER(PassRetryCancelled, cancel != '0, clk_i, rst_ni)
   for (genvar s = 0; s < NumSlots; s++) begin : g_charge_check
-    // The last result must come by the end of period max(start, previous finish) + C.
+    // The last result must come by the end of period max(start, previous finish) + C, plus
+    // one further pass charge for every retry of the event.
     `LH_ASSERT(PassWithinCharge,
                (done_rise[s] && stamped_q[s]) |->
-               ((now_prev_q - charge_base[s]) <= SidxW'(slot_charge_q[s])),
+               ((now_prev_q - charge_base[s]) <=
+                SidxW'(slot_charge_q[s]) + SidxW'(slot_retries_q[s]) * SidxW'(PassPeriods)),
                clk_i, rst_ni)
   end
 

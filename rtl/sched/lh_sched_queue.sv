@@ -407,6 +407,15 @@ module lh_sched_queue
       .mismatch_o(out_seq_mismatch_unused)
   );
 
+  logic retried;
+
+  always_comb begin
+    retried = 1'b0;
+    for (int c = 0; c < NumCh; c++) begin
+      retried = retried || rec_ch_o[c].flags[ChFlagRetried];
+    end
+  end
+
   always_comb begin
     rec_hdr_o = '0;
     rec_hdr_o.seq = out_seq_q;
@@ -414,6 +423,7 @@ module lh_sched_queue
       rec_hdr_o.rtype = RecEvent;
       rec_hdr_o.cls = ClassInvalid;
       rec_hdr_o.flags[EvFlagPileup] = pileup_q[head_q];
+      rec_hdr_o.flags[EvFlagRetry] = retried;
       rec_hdr_o.ts = ts_q[head_q];
       rec_hdr_o.t = t_q[head_q];
       rec_hdr_o.fired = fired_q[head_q];

@@ -61,6 +61,8 @@ module lh_top
   logic overrun;
   logic ring_cor;
   logic ring_unc;
+  logic sched_retry;
+  logic sched_check_fail;
 
   // TRANSFORM AND FILTER
   logic win_valid;
@@ -208,6 +210,8 @@ module lh_top
       .release_o(release_req),
       .release_set_o(release_set),
       .degraded_i(cs_status.degraded),
+      .retry_o(sched_retry),
+      .check_fail_o(sched_check_fail),
       .lock_valid_o(lock_valid),
       .lock_sidx_o(lock_sidx),
       .overrun_i(overrun),
@@ -393,8 +397,8 @@ module lh_top
       .cs_log_pop_o(cs_log_pop),
       .cs_log_count_i(cs_log_count),
       .cs_log_lost_i(cs_log_lost),
-      .retry_i(1'b0),
-      .check_fail_i(1'b0)
+      .retry_i(sched_retry),
+      .check_fail_i(sched_check_fail)
   );
 
 endmodule

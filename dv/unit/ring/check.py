@@ -187,7 +187,8 @@ def main():
     run = Path(sys.argv[1])
     fail = Failure()
     need = ["stim.txt", "passes.txt", "flips.txt", "beats.txt", "stats.txt", "accepts.txt",
-            "offers.txt", "events.txt", "access.txt", "writes.txt", "stalls.txt", "dump.txt"]
+            "offers.txt", "events.txt", "access.txt", "writes.txt", "stalls.txt", "dump.txt",
+            "upsets.txt", "upset_passes.txt", "applied.txt"]
     for name in need:
         if not (run / name).exists():
             print("check: %s missing" % name)
@@ -207,6 +208,11 @@ def main():
     stalls = dict(read_rows(run / "stalls.txt", lambda r: (int(r[0]), int(r[1]))))
     dump = read_rows(run / "dump.txt", lambda r: (int(r[0]), int(r[1]), int(r[2], 16)))
     n_passes = len(read_rows(run / "passes.txt", lambda r: r))
+    upsets = read_rows(run / "upsets.txt", lambda r: [int(x, 16) for x in r])
+    upset_passes = dict(read_rows(run / "upset_passes.txt", lambda r: (int(r[0]), int(r[1]))))
+    applied = read_rows(run / "applied.txt", lambda r: [int(x) for x in r])
+    if [a[1:] for a in applied] != [u[1:] for u in upsets]:
+        fail("register upsets applied %s, planned %s" % (applied, upsets))
     if len(accepts) != n_passes:
         fail("%d of %d passes accepted" % (len(accepts), n_passes))
 
@@ -434,29 +440,54 @@ def main():
         if frame[-1][0] - frame[0][0] != len(frame) - 1:
             fail("pass %d: frame has gaps (%d cycles for %d beats)"
                  % (n, frame[-1][0] - frame[0][0] + 1, len(frame)))
+        # An upset of the first baseline moves every later sample, one of a sample moves exactly
+        # one value, and one of the check copy moves none. Every upset must fail the check.
+        kind = upset_passes.get(n)
         bad = 0
+        wrong_values = 0
         for b, row in enumerate(frame[:2 * WIN_WORDS]):
             lanes = lanes_of(words[b >> 1][0])[0]
             even = lanes[2 * (b & 1)] - base
             odd = lanes[2 * (b & 1) + 1] - base
             exp = [pid, int(b == 2 * WIN_WORDS - 1), even, odd]
+            if row[1:3] != exp[:2]:
+                fail("pass %d beat %d: got %s expected %s" % (n, b, row[1:], exp))
+            wrong_values += (row[3] != exp[2]) + (row[4] != exp[3])
             if row[1:] != exp:
                 bad += 1
-                if bad <= 3:
+                if bad <= 3 and kind is None:
                     fail("pass %d beat %d: got %s expected %s" % (n, b, row[1:], exp))
-        if bad:
+        if kind is None and bad:
             fail("pass %d: %d wrong beats" % (n, bad))
+        if kind in (1, 3) and wrong_values:
+            fail("pass %d: upset of the check copy moved %d samples" % (n, wrong_values))
+        if kind in (4, 5) and wrong_values != 1:
+            fail("pass %d: upset of one sample moved %d samples" % (n, wrong_values))
+        if kind in (0, 2) and wrong_values == 0:
+            fail("pass %d: upset of the baseline moved no sample" % n)
 
         if si >= len(stats):
             fail("pass %d: no status" % n)
         else:
-            s_cyc, s_id, s_base, s_sat, s_unc = stats[si]
+            s_cyc, s_id, s_base, s_sat, s_unc, s_check = stats[si]
             si += 1
-            if [s_id, s_base, s_sat, s_unc] != [pid, base, int(sat), int(uncorr)]:
-                fail("pass %d status %s expected %s"
-                     % (n, [s_id, s_base, s_sat, s_unc], [pid, base, int(sat), int(uncorr)]))
-            if s_cyc > frame[-1][0]:
-                fail("pass %d status after the last beat" % n)
+            exp_check = int(kind is not None)
+            got = [s_id, s_base, s_sat, s_unc, s_check]
+            exp = [pid, base, int(sat), int(uncorr), exp_check]
+            if kind in (0, 2):
+                exp[1] = got[1]  # the reported baseline is the upset one
+                if got[1] == base:
+                    fail("pass %d: upset of the first baseline left the status baseline" % n)
+            if got != exp:
+                fail("pass %d status %s expected %s" % (n, got, exp))
+            if s_cyc != frame[-1][0] + 1:
+                fail("pass %d status in cycle %d, last beat in %d" % (n, s_cyc, frame[-1][0]))
+            if kind is not None:
+                inside = [a for a in applied if a[1] == kind and acc_cyc <= a[0] < frame[-1][0]]
+                if not inside:
+                    fail("pass %d: upset kind %d not applied inside the pass" % (n, kind))
+                print("check: pass %2d upset kind %d, %d samples moved, check_fail %d"
+                      % (n, kind, wrong_values, s_check))
             for addr in range(WIN_WORDS):
                 w = (first + addr) & (WORDS - 1)
                 if any(acc_cyc <= c <= s_cyc for c in word_touch[ch].get(w, [])):

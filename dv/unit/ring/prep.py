@@ -211,6 +211,22 @@ def main():
     for ch in range(NUM_CH):
         passes.append((c1, ch, T1))
     passes.append((c1, 11, (T1 + 64) & MASK32))
+
+    # REGISTER UPSETS
+    # One pass per upset, on idle readers, 4,000 rows apart. Kinds: 0 and 1 flip a bit of the
+    # first or second baseline sum during the pre-read, 2 and 3 a bit of the first or second
+    # baseline register during the window read, 4 a sample bit of the decoded word, and 5 a
+    # bit of an outgoing sample in the FIFO head.
+    upsets = []
+    upset_passes = {}
+    t_up = (T1 + 2200) & MASK32
+    for kind, (ch, offset, bit) in enumerate([(0, 60, 12), (1, 60, 12), (5, 400, 10),
+                                              (6, 400, 2), (7, 400, 5), (8, 600, 3)]):
+        row = period_cycle[4500] + 4000 * kind
+        upset_passes[len(passes)] = kind
+        passes.append((row, ch, t_up))
+        upsets.append((row + offset, kind, bit))
+    b2 = len(passes)
     c2 = period_cycle[6700]
     for ch, t in ((1, 8), (1, 72), (2, 8), (0, 8), (3, 16), (4, 8), (5, 96), (5, 160)):
         passes.append((c2, ch, t))
@@ -260,7 +276,7 @@ def main():
                 used.add((ch, word_of(s)))
                 flips.append((f2, ch, word_of(s), int(rng.integers(0, 64))))
     while len(used) < 290:
-        p = passes[13 + int(rng.integers(0, 8))]
+        p = passes[b2 + int(rng.integers(0, 8))]
         w = word_of(p[2] - 512 + 4 * int(rng.integers(0, 512)))
         if (p[1], w) in used:
             continue
@@ -270,6 +286,12 @@ def main():
     with open(out_dir / "flips.txt", "w") as f:
         for cyc0, ch, w, b in flips:
             f.write("%x %x %x %x\n" % (cyc0, ch, w, b))
+    with open(out_dir / "upsets.txt", "w") as f:
+        for r, kind, bit in upsets:
+            f.write("%x %x %x\n" % (r, kind, bit))
+    with open(out_dir / "upset_passes.txt", "w") as f:
+        for n, kind in upset_passes.items():
+            f.write("%d %d\n" % (n, kind))
     with open(out_dir / "holds.txt", "w") as f:
         for r, ch, w in seg_holds:
             f.write("%x %x %x\n" % (r, ch, w))

@@ -7,6 +7,7 @@ module tb_ring;
   localparam int unsigned MaxPasses = 64;
   localparam int unsigned MaxFlips = 1024;
   localparam int unsigned MaxHolds = 8;
+  localparam int unsigned MaxUpsets = 16;
   localparam int unsigned ScrubInterval = 5;  // short, so that a walk fits the run
   localparam int unsigned MaxStall = 200000;
 
@@ -75,7 +76,9 @@ module tb_ring;
   // Flips, passes and window holds are keyed by stimulus row. A row may ask to wait for a scrub
   // read first, so rows and cycles part once the first such row is reached.
   int stim_fd, beats_fd, stats_fd, accepts_fd, offers_fd, events_fd;
-  int access_fd, writes_fd, stalls_fd, dump_fd;
+  int access_fd, writes_fd, stalls_fd, dump_fd, upsets_fd;
+  int next_upset;
+  bit upset_armed;
   int pass_row[MaxPasses];
   int pass_id[MaxPasses];
   int pass_ch[MaxPasses];
@@ -90,6 +93,10 @@ module tb_ring;
   int hold_ch[MaxHolds];
   int hold_addr[MaxHolds];
   int num_holds;
+  int upset_row[MaxUpsets];
+  int upset_kind[MaxUpsets];
+  int upset_bit[MaxUpsets];
+  int num_upsets;
 
   task automatic load_lists();
     int fd;
@@ -119,6 +126,18 @@ module tb_ring;
       flip_addr[num_flips] = c;
       flip_index[num_flips] = int'(d);
       num_flips++;
+    end
+    $fclose(fd);
+    fd = $fopen("upsets.txt", "r");
+    if (fd == 0) $fatal(1, "upsets.txt missing");
+    num_upsets = 0;
+    while ($fscanf(
+        fd, "%h %h %h", a, b, c
+    ) == 3) begin
+      upset_row[num_upsets]  = a;
+      upset_kind[num_upsets] = b;
+      upset_bit[num_upsets]  = c;
+      num_upsets++;
     end
     $fclose(fd);
     fd = $fopen("holds.txt", "r");
@@ -171,6 +190,36 @@ module tb_ring;
       default: return '0;
     endcase
   endfunction
+
+  // REGISTER UPSETS
+  // An armed upset flips one bit of a datapath register at the first falling edge at which its
+  // register holds live data, and the logic then runs on from the flipped value.
+  localparam int unsigned FifoXLsb = 4 * SampleW + SampleW;  // x lanes sit above the check copy
+
+  function automatic bit upset_ready(input int kind);
+    case (kind)
+      0, 1: return u_dut.u_pre.sum_valid_q;
+      2, 3: return u_dut.u_win.active_q;
+      4: return u_dut.u_win.data_valid_q;
+      5: return u_dut.u_win.running_q && u_dut.u_win.fifo_out_valid && !u_dut.u_win.phase_q;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic apply_upset(input int kind, input int index);
+    case (kind)
+      0: u_dut.u_pre.acc_q[index] = ~u_dut.u_pre.acc_q[index];
+      1: u_dut.u_pre.check_acc_q[index] = ~u_dut.u_pre.check_acc_q[index];
+      2: u_dut.u_win.baseline_q[index] = ~u_dut.u_win.baseline_q[index];
+      3: u_dut.u_win.check_base_q[index] = ~u_dut.u_win.check_base_q[index];
+      4: u_dut.u_win.word_q[index] = ~u_dut.u_win.word_q[index];
+      5: begin
+        u_dut.u_win.u_fifo.mem_q[u_dut.u_win.u_fifo.rd_ptr_q][FifoXLsb+index] =
+            ~u_dut.u_win.u_fifo.mem_q[u_dut.u_win.u_fifo.rd_ptr_q][FifoXLsb+index];
+      end
+      default: $fatal(1, "upset kind %0d", kind);
+    endcase
+  endtask
 
   // DRIVER AND MONITOR
   // Inputs change on the falling edge. Outputs are logged a step later with the number of the
@@ -230,6 +279,9 @@ module tb_ring;
     access_fd = $fopen("access.txt", "w");
     writes_fd = $fopen("writes.txt", "w");
     stalls_fd = $fopen("stalls.txt", "w");
+    upsets_fd = $fopen("applied.txt", "w");
+    next_upset = 0;
+    upset_armed = 0;
     if (stim_fd == 0) $fatal(1, "stim.txt missing");
     cycle = 0;
     row = 0;
@@ -311,12 +363,20 @@ module tb_ring;
           flip(flip_ch[next_flip], flip_addr[next_flip], flip_index[next_flip]);
           next_flip++;
         end
+        if (next_upset < num_upsets && upset_row[next_upset] == row) upset_armed = 1;
         while (next_hold < num_holds && hold_row[next_hold] == row) begin
           ready_hold = 1;
           ready_ch   = hold_ch[next_hold];
           ready_addr = hold_addr[next_hold];
           next_hold++;
         end
+      end
+
+      if (upset_armed && upset_ready(upset_kind[next_upset])) begin
+        apply_upset(upset_kind[next_upset], upset_bit[next_upset]);
+        $fwrite(upsets_fd, "%0d %0d %0d\n", cycle, upset_kind[next_upset], upset_bit[next_upset]);
+        upset_armed = 0;
+        next_upset++;
       end
 
       if (taken) pass_valid = 1'b0;
@@ -365,7 +425,8 @@ module tb_ring;
       end
       if (stat_valid) begin
         baseline = stat.baseline;
-        $fwrite(stats_fd, "%0d %0d %0d %0d %0d\n", cycle, stat.id, baseline, stat.sat, stat.uncorr);
+        $fwrite(stats_fd, "%0d %0d %0d %0d %0d %0d\n", cycle, stat.id, baseline, stat.sat,
+                stat.uncorr, stat.check_fail);
       end
       // port collisions, counted to show that the run covers them
       if (u_dut.u_win.rd_req_o && !u_dut.u_win.rd_gnt_i) win_blocked++;
@@ -414,6 +475,7 @@ module tb_ring;
     $fclose(access_fd);
     $fclose(writes_fd);
     $fclose(stalls_fd);
+    $fclose(upsets_fd);
     dump_fd = $fopen("dump.txt", "w");
     for (int c = 0; c < NumCh; c++) begin
       for (int a = 0; a < RingWords; a++) $fwrite(dump_fd, "%0d %0d %h\n", c, a, peek(c, a));
@@ -429,6 +491,10 @@ module tb_ring;
     end
     if (ready_hold) begin
       $display("tb_ring: a window hold never saw its scrub read");
+      errors++;
+    end
+    if (next_upset != num_upsets) begin
+      $display("tb_ring: only %0d of %0d register upsets applied", next_upset, num_upsets);
       errors++;
     end
     $display("tb_ring: %0d cycles, %0d rows, %0d passes, %0d beats, %0d flips", cycle, row,

@@ -6,6 +6,7 @@ from pathlib import Path
 
 MASK32 = (1 << 32) - 1
 NUM_CH = 12
+NUM_IDS = 4
 QUEUE_DEPTH = 16
 SLOTS = 2
 START_LAG = 1537
@@ -25,7 +26,11 @@ FLAG_UNCORR = 1 << 2
 FLAG_CHECK_FAIL = 1 << 3
 FLAG_OVERRUN = 1 << 4
 FLAG_SAT = 1 << 5
+FLAG_RETRIED = 1 << 6
 FLAG_DISABLED = 1 << 7
+EVENT_PILEUP = 1 << 0
+EVENT_RETRY = 1 << 2
+CANCEL_RELEASE_SPAN = 8  # a cancelled retry gives its hold back within this many cycles
 LOCK_LAG = 3  # cycles from a change of the oldest unfinished event to the lock outputs
 SETTLE_LAG = 1536 + 8 * 15 + 16  # every mark of a window has arrived by period T + 1672
 NEVER = 1 << 62
@@ -89,6 +94,20 @@ class Event:
         return all(self.channels[c].final for c in range(NUM_CH) if self.ch_en >> c & 1)
 
 
+class Retry:
+    def __init__(self, pid, event, channel, failed_at):
+        self.pid = pid
+        self.event = event
+        self.channel = channel
+        self.failed_at = failed_at
+        self.offered_at = None
+        self.ended_at = None  # taken by the ring or cancelled by an overrun
+
+    def blocks(self, cycle):
+        """Pending or offered in this cycle, which holds back hold requests and starts."""
+        return self.failed_at <= cycle - 1 and (self.ended_at is None or self.ended_at >= cycle)
+
+
 class Entry:
     def __init__(self, event, alloc):
         self.event = event
@@ -104,6 +123,8 @@ class Checker:
         self.counts = defaultdict(int)
         self.epoch = 0
         self.in_reset = True
+        self.pulses_seen = {"RT": [], "CF": []}
+        self.pulses_expected = {"RT": [], "CF": []}
         self.reset_state()
 
     def error(self, cycle, text):
@@ -140,6 +161,13 @@ class Checker:
         self.period_starts = []
         self.dut_cycles = 0
         self.cycles_due = []
+        self.retries = {}  # pass id -> Retry not yet taken or cancelled
+        self.reruns = set()  # pass ids on their second run
+        self.stat_fail = set()  # pass ids whose ring stat failed in this run
+        self.retry_log = []  # every Retry since reset, for the blocking rules
+        self.pulses_due = {"RT": [], "CF": []}
+        self.hold_due = None  # cycle of the next hold request of an idle dispatcher
+        self.pick_due = None  # (cycle, ids) of the next retry offer
 
     # LOOKUPS
     def queued_events(self):
@@ -152,7 +180,12 @@ class Checker:
         return None
 
     def work(self):
-        return self.pending + self.active_charge
+        return self.pending + self.active_charge + PASS * len(self.retries)
+
+    def retry_blocks(self, cycle):
+        self.retry_log = [r for r in self.retry_log
+                          if r.ended_at is None or r.ended_at >= cycle - 1]
+        return any(r.blocks(cycle) for r in self.retry_log)
 
     # RECORDS
     def expected_records(self, entry):
@@ -171,7 +204,11 @@ class Checker:
                         chans.append((FLAG_OVERRUN, 0, 0, 0, 0))
                     else:
                         chans.append(event.channels[c].record())
-                records.append(((REC_EVENT, CLASS_INVALID, int(event.pileup), event.seq, event.ts,
+                flags = EVENT_PILEUP if event.pileup else 0
+                if any(ch[0] & FLAG_RETRIED for ch in chans):
+                    flags |= EVENT_RETRY
+                    self.counts["retried_records"] += 1
+                records.append(((REC_EVENT, CLASS_INVALID, flags, event.seq, event.ts,
                                  event.t, event.fired, 0), chans, event))
         for index, (seq, _, _) in enumerate(entry.run):
             _, t, ts = entry.run[0]
@@ -304,6 +341,9 @@ class Checker:
             return
         if self.idle_from > cycle:
             return
+        if self.retry_blocks(cycle):
+            self.counts["start_behind_retry"] += 1
+            return
         free = [s for s in range(SLOTS) if self.slot_event[s] is None and
                 self.slot_free_from[s] <= cycle]
         if not late and not free:
@@ -351,6 +391,8 @@ class Checker:
             self.error(cycle, f"hold of set {channel} while another is outstanding")
         if not self.remaining or channel != self.remaining[0]:
             self.error(cycle, f"hold of set {channel}, expected {self.remaining[:1]}")
+        if self.retry_blocks(cycle):
+            self.error(cycle, f"hold of set {channel} while a retry is pending")
         self.hold_out = (channel, cycle)
         self.hold_event = self.active
 
@@ -376,7 +418,31 @@ class Checker:
             self.mark_final(event, channel, cycle)
             self.resolve(cycle, channel)
 
+    def on_offer(self, cycle, pid, channel, t):
+        retry = self.retries.get(pid)
+        if retry is None or retry.offered_at is not None:
+            return
+        # picked in the cycle before, from the retries pending then, lowest id first
+        waiting = [r.pid for r in self.retries.values()
+                   if r.offered_at is None and r.failed_at <= cycle - 2]
+        if pid not in waiting or pid != min(waiting):
+            self.error(cycle, f"retry of id {pid} offered, pending were {sorted(waiting)}")
+        if channel != retry.channel or t != retry.event.t:
+            self.error(cycle, f"retry of id {pid} offered as channel {channel} T {t}")
+        retry.offered_at = cycle
+
     def on_pass(self, cycle, pid, channel, t):
+        retry = self.retries.get(pid)
+        if retry is not None:
+            if retry.offered_at is None:
+                self.error(cycle, f"retry of id {pid} taken without an offer")
+            if channel != retry.channel or t != retry.event.t:
+                self.error(cycle, f"retry of id {pid} taken as channel {channel} T {t}")
+            retry.ended_at = cycle
+            del self.retries[pid]
+            self.pulses_due["RT"].append(cycle + 1)
+            self.counts["retry_passes"] += 1
+            return
         if self.pass_ready is None or self.pass_ready[0] != channel:
             self.error(cycle, f"pass of channel {channel} not held")
             return
@@ -396,31 +462,55 @@ class Checker:
             self.idle_from = cycle + 1
             self.active = None
 
-    def on_stat(self, cycle, pid, baseline, sat, uncorr):
-        if pid not in self.ids:
+    def on_stat(self, cycle, pid, baseline, sat, uncorr, check_fail):
+        if pid not in self.ids or pid in self.retries:
             self.error(cycle, f"stat for unknown id {pid}")
             return
         event, channel, _ = self.ids[pid]
+        if check_fail:
+            self.stat_fail.add(pid)
+            self.counts["stat_check_fail"] += 1
         ch = event.channels[channel]
         if ch.final:
             return
         ch.baseline = baseline
+        ch.flags &= ~(FLAG_SAT | FLAG_UNCORR)
         ch.flags |= (FLAG_SAT if sat else 0) | (FLAG_UNCORR if uncorr else 0)
 
     def on_result(self, cycle, pid, amp, chi2, peak, no_coef, check_fail):
-        if pid not in self.ids:
+        if pid not in self.ids or pid in self.retries:
             self.error(cycle, f"result for unknown id {pid}")
             return
-        event, channel, held_from = self.ids.pop(pid)
+        event, channel, held_from = self.ids[pid]
+        ch = event.channels[channel]
+        failed = bool(check_fail) or pid in self.stat_fail
+        self.stat_fail.discard(pid)
+        rerun = pid in self.reruns
+        if failed and not ch.final:
+            self.pulses_due["CF"].append(cycle + 1)
+        if failed and not ch.final and not rerun:
+            # keep the id and the hold, and run the pass again
+            self.reruns.add(pid)
+            retry = Retry(pid, event, channel, cycle)
+            self.retries[pid] = retry
+            self.retry_log.append(retry)
+            ch.flags |= FLAG_RETRIED
+            self.counts["retries"] += 1
+            return
+        self.ids.pop(pid)
+        self.reruns.discard(pid)
         self.release_due.append((channel, cycle + 1, cycle + 1))
         if channel in self.held:
             self.held.remove(channel)
-        ch = event.channels[channel]
         if ch.final:
             self.counts["discarded"] += 1
             return
+        if failed and rerun:
+            self.counts["failed_twice"] += 1
+        elif rerun:
+            self.counts["clean_reruns"] += 1
         degraded = any(self.degraded_at(c) >> channel & 1 for c in range(held_from, cycle + 1))
-        ch.flags |= (FLAG_NO_COEF if no_coef else 0) | (FLAG_CHECK_FAIL if check_fail else 0)
+        ch.flags |= (FLAG_NO_COEF if no_coef else 0) | (FLAG_CHECK_FAIL if failed else 0)
         ch.flags |= FLAG_DEGRADED if degraded else 0
         if degraded:
             self.counts["degraded"] += 1
@@ -454,6 +544,18 @@ class Checker:
                 ch.flags = FLAG_OVERRUN
                 ch.amp = ch.chi2 = ch.delay = ch.baseline = 0
                 self.mark_final(target, c, cycle)
+        # A retry not yet offered is dropped and its hold given back. One already offered is
+        # taken by the ring and its result is dropped.
+        for pid, retry in list(self.retries.items()):
+            if retry.event is target and retry.offered_at is None:
+                retry.ended_at = cycle
+                del self.retries[pid]
+                self.ids.pop(pid)
+                self.reruns.discard(pid)
+                self.stat_fail.discard(pid)
+                self.held.remove(retry.channel)
+                self.release_due.append((retry.channel, cycle + 1, cycle + CANCEL_RELEASE_SPAN))
+                self.counts["retries_cancelled"] += 1
         if target is self.active:
             self.stopped = True
             self.remaining = []
@@ -496,6 +598,8 @@ class Checker:
             for fields in kinds["RST"]:
                 if fields[0] == 0:
                     self.counts["resets"] += 1
+                    self.counts["retries_at_reset"] += len(self.retries)
+                    self.close_pulses(cycle - 1)
                     self.in_reset = True
                     self.epoch += 1
                     self.reset_state()
@@ -503,6 +607,7 @@ class Checker:
                     self.in_reset = False
             if self.in_reset:
                 continue
+            self.check_due(cycle, kinds)
             self.lock_before = self.dut_lock
             for fields in kinds["LK"]:
                 self.dut_lock = (fields[0], fields[1])
@@ -515,11 +620,14 @@ class Checker:
             for fields in kinds["RH"]:
                 self.on_record(cycle, fields)
             for fields in kinds["ST"]:
-                self.on_stat(cycle, fields[0], signed(fields[1], 14), fields[2], fields[3])
+                self.on_stat(cycle, fields[0], signed(fields[1], 14), fields[2], fields[3],
+                             fields[4])
             for fields in kinds["RS"]:
                 self.on_result(cycle, *fields[:6])
             for fields in kinds["HD"]:
                 self.on_hold_done(cycle, fields[0], fields[1])
+            for fields in kinds["PO"]:
+                self.on_offer(cycle, fields[0], fields[1], fields[2])
             for fields in kinds["PA"]:
                 self.on_pass(cycle, fields[0], fields[1], fields[2])
             for fields in kinds["HQ"]:
@@ -540,26 +648,89 @@ class Checker:
             for fields in kinds["MK"]:
                 self.probe(cycle, fields[0])
             self.skip_step(cycle)
+            self.expect_next(cycle)
+            for kind in ("RT", "CF"):
+                self.pulses_seen[kind] += [cycle] * len(kinds[kind])
             self.check_status(cycle, kinds)
+            if kinds["DR"]:
+                self.counts["drain_checks"] += 1
+                self.check_drained(cycle)
             if kinds["END"]:
                 end_seen = True
                 self.check_drained(cycle)
+                self.close_pulses(cycle)
+                self.compare_pulses(cycle)
         if not end_seen:
             self.error(0, "log has no END line")
 
     def quiet_cycles(self, first, stop, evaluation):
         """Cycles without log lines still start events and move the start pointer."""
         for cycle in range(first, stop):
+            self.check_due(cycle, defaultdict(list))
             if evaluation is not None and evaluation[0] == cycle - 1:
                 self.try_start(cycle, evaluation[1])
                 evaluation = None
             before = self.open_index
             self.skip_step(cycle)
+            self.expect_next(cycle)
             self.lock_history.append(self.oldest_unfinished())
             self.lock_history = self.lock_history[-(LOCK_LAG + 1):]
             if evaluation is None and before == self.open_index and cycle - first > LOCK_LAG:
                 break
         return evaluation
+
+    # COUNTER PULSES
+    def close_pulses(self, last):
+        """Pulses due up to the last cycle before a reset or the end are expected."""
+        for kind in ("RT", "CF"):
+            self.pulses_expected[kind] += [c for c in self.pulses_due[kind] if c <= last]
+            self.pulses_due[kind] = []
+
+    def compare_pulses(self, cycle):
+        for kind in ("RT", "CF"):
+            seen = sorted(self.pulses_seen[kind])
+            expected = sorted(self.pulses_expected[kind])
+            self.counts[f"pulses_{kind}"] = len(seen)
+            if seen != expected:
+                extra = sorted(set(seen) - set(expected))[:4]
+                missing = sorted(set(expected) - set(seen))[:4]
+                self.error(cycle, f"{kind} pulses {len(seen)} expected {len(expected)}, "
+                           f"extra {extra} missing {missing}")
+
+    # DISPATCHER PROGRESS
+    def expect_next(self, cycle):
+        """From the state after this cycle, the dispatcher picks a waiting retry or asks for the
+        next hold in the following cycle, and a picked retry is offered a cycle later."""
+        self.hold_due = None
+        if self.pick_due is not None:
+            return
+        choosing = (self.hold_out is None and self.pass_ready is None and
+                    not any(r.offered_at is not None for r in self.retries.values()))
+        if not choosing:
+            return
+        waiting = [r.pid for r in self.retries.values()
+                   if r.offered_at is None and r.failed_at <= cycle]
+        if waiting:
+            self.pick_due = (cycle + 2, set(waiting))
+        elif (self.active is not None and self.remaining and not self.stopped and
+              len(self.ids) < NUM_IDS):
+            self.hold_due = cycle + 1
+
+    def check_due(self, cycle, kinds):
+        if self.hold_due == cycle:
+            self.hold_due = None
+            if not kinds["HQ"]:
+                self.error(cycle, f"no hold request for channel {self.remaining[:1]}")
+            else:
+                self.counts["holds_timed"] += 1
+        if self.pick_due is not None and self.pick_due[0] == cycle:
+            waiting = [pid for pid in self.pick_due[1] if pid in self.retries]
+            self.pick_due = None
+            offered = [f[0] for f in kinds["PO"]]
+            if waiting and offered != [min(waiting)]:
+                self.error(cycle, f"retry of id {min(waiting)} not offered (offers {offered})")
+            elif waiting:
+                self.counts["retry_offers_timed"] += 1
 
     def on_release(self, cycle, channel):
         for index, (ch, lo, hi) in enumerate(self.release_due):
@@ -606,6 +777,8 @@ class Checker:
             self.error(cycle, f"{len(self.entries)} queue entries left at the end")
         if self.release_due:
             self.error(cycle, "releases still due at the end")
+        if self.retries:
+            self.error(cycle, f"retries of ids {sorted(self.retries)} still pending at the end")
 
 
 def parse(path):

@@ -147,12 +147,15 @@ def refusals(s, base):
 def queue_full(s, base):
     """One channel enabled and a trigger every 90 periods keeps the queue full."""
     s.add(s.cycle(base), "ready", 100)
+    # The filter here is slower than the pass charge, so a retry would break the charge claim.
+    s.add(s.cycle(base), "failrate", 0, 0)
     s.add(s.cycle(base), "filter", 2000, 3000)
     period = base + 100
     for _ in range(40):
         s.trigger(period, lag=16, ch_en=0x001, offset=10)
         period += 90
     s.add(s.cycle(period + 3000), "filter", 20, 400)
+    s.add(s.cycle(period + 3000), "failrate", 3, 2)
     return period + 4000
 
 
@@ -203,6 +206,159 @@ def overrun(s, base):
     return period + 2300 + 4000
 
 
+def retry_positions(s, base):
+    """A failed first run at every channel position, double failures and ring stat failures."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # bit 0 fails the first result, bit 1 the re-run's result, bits 2 and 3 the ring stats
+    masks = {3: 0b0011, 7: 0b0100, 9: 0b1001, 11: 0b0101}
+    period = base + 100
+    for channel in range(12):
+        t = s.trigger(period, lag=16)
+        s.add(s.cycle(period), "fail", t, channel, masks.get(channel, 0b0001))
+        period += 420
+    # two channels of one event, and a stat failure on both runs
+    t = s.trigger(period, lag=16)
+    s.add(s.cycle(period), "fail", t, 2, 0b0001)
+    s.add(s.cycle(period), "fail", t, 10, 0b0001)
+    s.add(s.cycle(period), "fail", t, 6, 0b1100)
+    period += 420
+    s.add(s.cycle(period), "failrate", 3, 2)
+    return period + 4000
+
+
+def retry_next_event(s, base):
+    """The last channels fail while the next event issues its passes."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    period = base + 100
+    for accept in ((30, 60), (4, 12)):
+        s.add(s.cycle(period), "ring", accept[0], accept[1], 20, 100)
+        t = s.trigger(period, lag=16)
+        s.event(period + 1, t + 8)
+        s.add(s.cycle(period), "fail", t, 11, 0b0001)
+        s.add(s.cycle(period), "fail", t, 10, 0b0011)
+        s.add(s.cycle(period), "fail", t + 8, 0, 0b0001)
+        period += 2200
+    s.add(s.cycle(period), "ring", 4, 40, 20, 200)
+    s.add(s.cycle(period), "failrate", 3, 2)
+    return period + 2000
+
+
+def retry_overrun(s, base):
+    """Overruns that meet pending, offered and freshly failed retries."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # Two failures near the end of the window: the retry of channel 0 is offered and that of
+    # channel 1 still waits when the overrun comes, while the next event waits behind them.
+    period = base + 100
+    s.add(s.cycle(period), "ring", 300, 300, 20, 20)
+    s.add(s.cycle(period), "filter", 20, 20)
+    t = s.trigger(period, lag=16, ch_en=0x003)
+    s.event(period + 1, t + 8)
+    s.add(s.cycle(period), "fail", t, 0, 0b0001)
+    s.add(s.cycle(period), "fail", t, 1, 0b0001)
+    start = s.cycle(t + 1537) + 1
+    s.add(start + 700, "ovr")
+    s.add(start + 950, "ring", 4, 40, 20, 200)
+    s.add(start + 950, "filter", 20, 400)
+    # an overrun in the cycle of a failed first result
+    period = t + 2500
+    t = s.trigger(period, lag=16, ch_en=0x001)
+    s.add(s.cycle(period), "fail", t, 0, 0b0001)
+    s.add(s.cycle(period), "ovrfail")
+    # a retry taken by the ring while the record output is stalled, then an overrun of its event
+    period += 2200
+    s.add(s.cycle(period), "ready", 0)
+    t = s.trigger(period, lag=16, ch_en=0x00F)
+    s.add(s.cycle(period), "fail", t, 3, 0b0011)
+    t2 = s.trigger(period + 8, lag=16, ch_en=0x00F)
+    s.add(s.cycle(period), "fail", t2, 2, 0b0001)
+    s.add(s.cycle(t2 + 1537) + 60, "ovr")
+    s.add(s.cycle(t2 + 1700), "ready", 100)
+    s.add(s.cycle(t2 + 1700), "failrate", 3, 2)
+    return t2 + 4000
+
+
+def retry_start_race(s, base):
+    """A failed result of an idle dispatcher lands one cycle before, at or after a start."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    s.add(s.cycle(base), "ring", 4, 4, 20, 20)
+    period = base + 100
+    # The result comes 28 + filter cycles after the start period opens. A filter of 484 cycles
+    # puts it on the opening of the period in which the second event may start.
+    for filter_cycles in (483, 484, 485):
+        s.add(s.cycle(period), "filter", filter_cycles, filter_cycles)
+        t = s.trigger(period, lag=16, ch_en=0x001)
+        s.add(s.cycle(period), "fail", t, 0, 0b0001)
+        s.event(period + 1, t + 8, ch_en=0x003)
+        period += 2200
+    s.add(s.cycle(period), "ring", 4, 40, 20, 200)
+    s.add(s.cycle(period), "filter", 20, 400)
+    s.add(s.cycle(period), "failrate", 3, 2)
+    return period + 2000
+
+
+def retry_charge(s, base):
+    """A waiting retry adds one pass charge to the raise, which refuses a marginal arrival."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    s.add(s.cycle(base), "ring", 4, 4, 20, 20)
+    s.add(s.cycle(base), "filter", 20, 20)
+    period = base + 100
+    t = s.trigger(period, lag=16)
+    s.add(s.cycle(period), "fail", t, 0, 0b0001)
+    # Channel 0 fails at once, and its retry waits behind channel 1, which the ring takes only
+    # after 6,000 cycles. From period T + 1538 on, W is 240 with the retry, so the raise at
+    # T + 1617 gives B = T + 1857. An event with T - 1440 and twelve channels then misses its
+    # deadline by 13 periods, and would be admitted without the retry's charge.
+    opened = s.cycle(t + 1537)
+    s.add(opened + 9, "ring", 6000, 6000, 20, 20)
+    s.add(opened + 6012, "ring", 4, 40, 20, 200)
+    s.add(opened + 6012, "filter", 20, 400)
+    s.event(t + 1617, t - 1440, offset=10)
+    s.add(s.cycle(t + 2000), "failrate", 3, 2)
+    return t + 4000
+
+
+def retry_backpressure(s, base):
+    """Frequent failures while the record output accepts one cycle in seven."""
+    s.add(s.cycle(base), "ready", 15)
+    s.add(s.cycle(base), "failrate", 30, 10)
+    period = base + 100
+    for _ in range(10):
+        s.trigger(period, ch_en=s.rng.choice([ALL, 0x0F0, 0x801]))
+        period += s.rng.randrange(150, 350)
+    s.add(s.cycle(period + 2000), "ready", 100)
+    s.add(s.cycle(period + 2000), "failrate", 3, 2)
+    return period + 5000
+
+
+def drained(s, base):
+    """Every record so far has left, before the resets that discard events in flight."""
+    s.add(s.cycle(base), "drain")
+    return base + 10
+
+
+def retry_reset(s, base):
+    """A reset while a retry waits behind a pass the ring does not take."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    s.add(s.cycle(base), "ring", 4, 4, 20, 20)
+    s.add(s.cycle(base), "filter", 20, 20)
+    period = base + 100
+    t = s.trigger(period, lag=16)
+    s.add(s.cycle(period), "fail", t, 0, 0b0001)
+    start = s.cycle(t + 1537) + 1
+    s.add(start + 10, "ring", 3000, 3000, 20, 20)
+    s.reset(t + 1537, 200, 6)
+    s.add(s.reset_end, "ring", 4, 40, 20, 200)
+    s.add(s.reset_end, "filter", 20, 400)
+    s.add(s.reset_end, "failrate", 3, 2)
+    return 300
+
+
 def random_mix(s, base):
     """Random arrivals, marks, enables, set validity, backpressure and overruns."""
     rng = s.rng
@@ -246,7 +402,9 @@ def main():
     s.add(0, "period", PERIOD)
     base = 0
     for scenario in (basic, pileup, join_race, store, refusals, queue_full, stalled_output,
-                     overrun, random_mix):
+                     overrun, retry_positions, retry_next_event, retry_overrun,
+                     retry_start_race, retry_charge, retry_backpressure, random_mix, drained,
+                     retry_reset):
         base = scenario(s, base)
     base = reset_mid_traffic(s, base)
     s.add(s.cycle(base), "end")

@@ -45,6 +45,8 @@ module tb_sched;
   logic [SeqW-1:0] seq_next;
   logic queue_empty;
   logic [31:0] event_cycles;
+  logic retry_pulse;
+  logic check_fail_pulse;
 
   lh_sched u_dut (
       .clk_i(clk),
@@ -70,6 +72,8 @@ module tb_sched;
       .release_o(release_req),
       .release_set_o(release_set),
       .degraded_i(degraded),
+      .retry_o(retry_pulse),
+      .check_fail_o(check_fail_pulse),
       .lock_valid_o(lock_valid),
       .lock_sidx_o(lock_sidx),
       .overrun_i(overrun),
@@ -120,6 +124,16 @@ module tb_sched;
   logic [NumIds-1:0] id_flight = '0;
   longint stat_at[NumIds];
   longint result_at[NumIds];
+  int id_fail[NumIds];  // forced verdicts of the run, or -1 for random ones
+
+  // Forced check verdicts by pass, keyed by T and channel. Bit 0 fails the result of the first
+  // run, bit 1 that of the re-run, bits 2 and 3 the ring stat of either run.
+  int fail_mask[longint];
+  int fail_runs[longint];
+  int stat_fail_percent = 2;
+  int result_fail_percent = 3;
+  logic overrun_on_fail = 1'b0;  // overrun in the cycle of the next forced failing result
+  logic offer_open = 1'b0;
 
   // record presentation
   logic presented = 1'b0;
@@ -198,7 +212,14 @@ module tb_sched;
         result_min = int'(arg[0]);
         result_max = int'(arg[1]);
       end
+      "fail": fail_mask[longint'(arg[0])*16+arg[1]] = int'(arg[2]);
+      "failrate": begin
+        result_fail_percent = int'(arg[0]);
+        stat_fail_percent   = int'(arg[1]);
+      end
+      "ovrfail": overrun_on_fail = 1'b1;
       "rst": reset_until = cycle + arg[0];
+      "drain": $fwrite(log_fd, "%0d DR\n", cycle);
       "end": end_cycle = cycle;
       default: begin
         $display("ERROR unknown stimulus command %s", next_cmd);
@@ -243,6 +264,8 @@ module tb_sched;
   always @(negedge clk) begin
     longint since;
     lh_ch_result_t channel;
+    longint fail_key;
+    int fail_run;
 
     // DEFAULTS
     period_start = 1'b0;
@@ -279,6 +302,9 @@ module tb_sched;
       overrun_next = 1'b0;
       overrun_hold_set = -1;
       overrun_on_move = 1'b0;
+      overrun_on_fail = 1'b0;
+      offer_open = 1'b0;
+      fail_runs.delete();
       hold_pending = 1'b0;
       accept_wait = -1;
       presented = 1'b0;
@@ -344,6 +370,10 @@ module tb_sched;
       end
 
       // RING ACCEPT
+      if (pass_valid && !offer_open) begin
+        offer_open = 1'b1;
+        $fwrite(log_fd, "%0d PO %0d %0d %0d\n", cycle, pass.id, pass.ch, pass.t);
+      end
       if (pass_valid) begin
         if (accept_wait < 0) begin
           accept_wait = rand_between(accept_min, accept_max);
@@ -356,7 +386,16 @@ module tb_sched;
             errors++;
           end
           id_flight[pass.id] = 1'b1;
-          stat_at[pass.id]   = cycle + rand_between(stat_min, stat_max);
+          offer_open = 1'b0;
+          fail_key = longint'(pass.t) * 16 + longint'(pass.ch);
+          fail_run = fail_runs.exists(fail_key) ? fail_runs[fail_key] : 0;
+          fail_runs[fail_key] = fail_run + 1;
+          id_fail[pass.id] = -1;
+          if (fail_mask.exists(fail_key)) begin
+            id_fail[pass.id] = ((fail_mask[fail_key] >> fail_run) & 1) |
+                (((fail_mask[fail_key] >> (fail_run + 2)) & 1) << 1);
+          end
+          stat_at[pass.id] = cycle + rand_between(stat_min, stat_max);
           if (stat_at[pass.id] <= last_stat_at) stat_at[pass.id] = last_stat_at + 1;
           last_stat_at = stat_at[pass.id];
           result_at[pass.id] = stat_at[pass.id] + rand_between(result_min, result_max);
@@ -376,8 +415,13 @@ module tb_sched;
           stat.baseline = SampleW'($urandom);
           stat.sat = ($urandom_range(7, 0) == 0);
           stat.uncorr = ($urandom_range(15, 0) == 0);
-          $fwrite(log_fd, "%0d ST %0d %0d %0d %0d\n", cycle, i, stat.baseline, stat.sat,
-                  stat.uncorr);
+          if (id_fail[i] < 0) begin
+            stat.check_fail = (int'($urandom_range(99, 0)) < stat_fail_percent);
+          end else begin
+            stat.check_fail = id_fail[i][1];
+          end
+          $fwrite(log_fd, "%0d ST %0d %0d %0d %0d %0d\n", cycle, i, stat.baseline, stat.sat,
+                  stat.uncorr, stat.check_fail);
         end
         if (id_flight[i] && result_at[i] == cycle) begin
           res_valid = 1'b1;
@@ -386,7 +430,15 @@ module tb_sched;
           res.chi2 = $urandom;
           res.peak = DelayW11'($urandom);
           res.no_coef = ($urandom_range(31, 0) == 0);
-          res.check_fail = ($urandom_range(31, 0) == 0);
+          if (id_fail[i] < 0) begin
+            res.check_fail = (int'($urandom_range(99, 0)) < result_fail_percent);
+          end else begin
+            res.check_fail = id_fail[i][0];
+            if (res.check_fail && overrun_on_fail) begin
+              overrun_on_fail = 1'b0;
+              overrun = 1'b1;
+            end
+          end
           id_flight[i] = 1'b0;
           $fwrite(log_fd, "%0d RS %0d %0d %0d %0d %0d %0d\n", cycle, i, res.amp, res.chi2,
                   res.peak, res.no_coef, res.check_fail);
@@ -440,6 +492,12 @@ module tb_sched;
       end
 
       // STATUS
+      if (retry_pulse) begin
+        $fwrite(log_fd, "%0d RT\n", cycle);
+      end
+      if (check_fail_pulse) begin
+        $fwrite(log_fd, "%0d CF\n", cycle);
+      end
       if (event_cycles != cycles_seen) begin
         cycles_seen = event_cycles;
         $fwrite(log_fd, "%0d EC %0d\n", cycle, event_cycles);
