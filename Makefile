@@ -38,7 +38,7 @@ synth:
 test: test-units test-model test-top
 
 test-units:
-	@BUILD=$(BUILD) dv/tests/run_units.sh $(UNITS) bch
+	@BUILD=$(BUILD) dv/tests/run_units.sh $(UNITS) bch energy
 
 test-model:
 	$(PYTHON) dv/model/test_model.py

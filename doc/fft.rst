@@ -261,8 +261,8 @@ assertion fires, because the transform never delivers a pass in that order.
 Bounds
 ~~~~~~
 
-The energy difference is ``2 <s, err> + |err|^2`` for a signal ``s`` and a rounding error
-``err``. We bound the standard deviation of the first term and the mean of the second with the
+The energy difference is ``2 <z, n> + |n|^2`` for a signal ``z`` and a rounding error
+``n``. We bound the standard deviation of the first term and the mean of the second with the
 rounding model of Accuracy (variance ``4^e / 12`` per part, 1.5 times that for a one-bit shift
 with ties to even). A stage-pair rounding at exponent ``e_s`` after pair ``s`` reaches the
 output scaled by the remaining pairs, and its exponent obeys ``2^(e_s - s) <= 2^-16`` times the
@@ -273,12 +273,13 @@ signal norm, because a normalized sub-block peak cannot exceed the norm. The por
   ``2.3 * 2^-6 * sqrt(Sx)``. The five normalizers and the twiddles of pairs 2 to 4 give at most
   ``9.4 * 2^E_X * sqrt(Sx)``, with ``2^(e_s - s) <= 5.7 * 2^E_X``. Together this is at most
   ``11.7 * 2^Ef * sqrt(Sx)``, and the gain of 80 is 6.8 times that. The mean of
-  ``|err|^2`` is at most ``46,000 * 4^Ef``, which ``2^16`` covers.
+  ``|n|^2`` is at most ``46,000 * 4^Ef``, which ``2^16`` covers.
 * Inverse. The rounding of ``Q`` in the inverse split gives at most ``9.3 * 2^E_Y * sqrt(Ein)``.
   The normalizer of the inverse buffer, the five stage-pair normalizers and the twiddles give
-  at most ``163 * 2^emax * sqrt(Ein)``, with ``2^(e_s - s) <= 2.8 * 2^emax`` from the largest
-  output. Together this is at most ``173 * 2^(E_Y + s) * sqrt(Ein)``, and the gain of 1,024 is
-  5.9 times that. The mean of ``|err|^2`` is at most ``1.34e7 * 4^(E_Y + s)``, which ``2^24``
+  at most ``163 * 2^emax * sqrt(Ein)``, with ``emax`` the largest ``e[m]`` and
+  ``2^(e_s - s) <= 2.8 * 2^emax``. Together this is at most ``173 * 2^Ei * sqrt(Ein)`` with
+  ``Ei = max(E_Y, emax)``, which is ``E_Y`` plus the specification's ``s``. The gain of 1,024
+  is 5.9 times that. The mean of ``|n|^2`` is at most ``1.34e7 * 4^Ei``, which ``2^24``
   covers. The truncated terms of ``Eout`` lose less than 1,024 units in total.
 
 Real frames sit far below these worst cases, so the checks are loose by the figures below. A
@@ -292,10 +293,11 @@ the integer model of the pipeline, and ``energy_ref.py`` decides each verdict fr
 specification's formulas. The testbench drives the four streams overlapped as the transform
 delivers them, with gaps in the window, X and product streams and pass ids that wrap. Every
 ninth inverse is held for 5,000 cycles, which puts four passes in flight and sends the next
-inverse frames back to back. A reset is applied while the bins of pass 20 leave the split. The passes in flight at the
-reset are run again with new ids at the end, and the first window beat after the reset comes in
-the first cycle after it. Every verdict is compared with the reference and must leave within 40
-cycles.
+inverse frames back to back. A reset is applied while the bins of pass 20 leave the split,
+and the passes in flight then are run again with new ids at the end. The first pass after the
+reset is a full-scale impulse whose energy lies in its first beat, and that beat comes in the
+first cycle after the reset. Every verdict is compared with the reference and must leave
+within 40 cycles.
 
 The clean passes are 60 frames with both filter sets of the transform test: zeros, one LSB,
 full-scale DC, impulse, Nyquist and square waves, the two frames that saturate a normalizer,
@@ -311,13 +313,15 @@ that break only an exponent rule.
 
    * - Result (seed 1)
      - Value
-   * - Clean passes failing, reference and RTL
+   * - Clean passes failing in the reference
      - 0 of 120
+   * - Clean passes failing in the testbench (one frame twice)
+     - 0 of 121
    * - Largest ``|SX * 2^(2 E_X - 11) - Sx|`` over the forward tolerance
      - 0.060 (a tiny pulse)
    * - Largest ``|Eout - Ein|`` over the inverse tolerance
      - 0.025 (a pulse)
-   * - Faulty passes with the reference verdict (3 more dropped by the reset)
+   * - Faulty passes with the reference verdict
      - 84 of 84 (20 forward and 23 inverse failures)
    * - Verdict after the last inverse output
      - 6 cycles
@@ -326,6 +330,7 @@ that break only an exponent rule.
    * - Single mantissa-bit flips of o past the tolerance
      - 2.7% (927 of 34,560)
 
-The flips are counted by the reference over 80 clean passes, every bit of one part of 24 random
-bins and 24 random outputs per pass. Energy moves with the square of an error that is
-orthogonal to the signal, so a flip of o escapes unless it hits a high bit of a large output.
+Seeds 2 and 3 also pass. The flips are counted by the reference over 80 clean passes, every
+bit of one part of 24 random bins and 24 random outputs per pass. Energy moves with the
+square of an error that is orthogonal to the signal, so a flip of o escapes unless it hits a
+high bit of a large output.

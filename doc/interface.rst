@@ -849,6 +849,11 @@ first. ``H_EXP``, ``J_EXP`` and ``NORM_E`` must lie in -64 to 64, which keeps ev
 the filter within 8 bits. The classifier set has 464 words, its CRC in word 463, and its
 contents are given under Classifier.
 
+A valid set that is marked degraded (a 3-bit error read by any requester, or a CRC mismatch
+found by the walk) stays valid until it is reloaded. Passes keep taking it and flag their
+channel degraded, and the classifier reports CLASS 15. Only the walk after reset leaves a set
+with a mismatching CRC invalid.
+
 A set is meant to hold ``H(k) = conj(S(k)) / J(k) / norm`` for the channel's pulse template
 ``S`` and noise power ``J``, scaled so that ``y`` at the true delay equals the pulse amplitude,
 with ``H(0) = 1/J(0) = 0`` because bin 0 carries the baseline error. The filter never reads word
@@ -1064,32 +1069,94 @@ Errors
 Datapath checks
 ---------------
 
-Every forward and inverse transform is checked by energy. For the forward transform
+Every forward and inverse transform is checked by energy (Parseval's relation). The check sees
+only the beats that the transform's own ports accept: the window samples ``x[n]``, the split
+output ``X[k]``, the product ``Yp[k]`` and the inverse output. So the inverse split,
+the inverse buffer and its normalizer lie inside the inverse check. The weight ``w[k]`` is the
+one defined under Peak search and refinement. For the forward transform
 
 .. code-block:: text
 
-   Ex  = sum over n of (x[n])^2                                     (exact, at the FFT input)
-   EX  = (|X[0]|^2 + |X[1024]|^2 + 2 * sum over k=1..1023 of |X[k]|^2) * 2^(2 E_X) / 2048
-   D   = 32 * 2^max(E_X, -6)
-   pass when |EX - Ex| <= 2 * D * sqrt(Ex) + D^2
+   Sx   = sum over n = 0..2047 of x[n]^2                                  (40-bit, exact)
+   SX   = sum over k = 0..1024 of w[k] * (X[k].re^2 + X[k].im^2)          (53-bit, exact)
+   Ef   = max(E_X, -6)
+   Tf   = 80 * (floor(sqrt(Sx)) + 1) * 2^(Ef + 12) + 2^(2 Ef + 28)
+   u    = max(-2 E_X - 1, 0)
+   v    = max(2 E_X + 1, 0)
+   pass when (Sx * 2^12 - Tf) * 2^u <= SX * 2^v <= (Sx * 2^12 + Tf) * 2^u
 
-For the inverse transform, with ``Zn`` the normalized inverse input of exponent ``E_Z`` and
-``o[m]`` the raw FFT output with exponents ``e[m]``
+``SX * 2^(2 E_X - 11)`` is the energy of ``x`` computed from ``X``, so the test reads
+``|SX * 2^(2 E_X - 11) - Sx| <= Tf * 2^-12`` without fractions. The forward check also fails
+when the exponent of one bin differs from that of bin 0, or when ``E_X`` lies outside -24 to 8,
+which no frame of 15-bit samples reaches.
+
+For the inverse transform, with ``y_even[m]``, ``y_odd[m]`` and ``e[m]`` the parts and the
+exponent of inverse output ``m``,
 
 .. code-block:: text
 
-   Ein  = sum over k of |Zn[k]|^2 * 2^(2 E_Z)
-   Eout = sum over m of |o[m]|^2 * 2^(2 e[m]) / 1024
-   D    = 32 * 2^(max over m of e[m])
-   pass when |Eout - Ein| <= 2 * D * sqrt(Ein) + D^2
+   SY   = sum over k = 0..1024 of w[k] * (Yp[k].re^2 + Yp[k].im^2)        (57-bit, exact)
+   Ein  = SY * 2^9
+   d[m] = e[m] - E_Y
+   Eout = sum over m of floor((y_even[m]^2 + y_odd[m]^2) * 4^d[m])        (exact sum)
+   s    = max(0, max over m of d[m])
+   Ti   = 1024 * (floor(sqrt(Ein)) + 1) * 2^s + 2^(24 + 2 s)
+   pass when |Eout - Ein| <= Ti
 
-The linear check compares ``yhat[nc]`` with ``S(nc)`` after both are scaled to ``y``, within the
-rounding bound of the inverse transform. The coarse peak search, the recomputation of the two
-neighbours, the chi-square arithmetic, and the baseline register with its subtraction are
-computed twice from separately registered operands and compared. The classifier reports
-CLASS 15 when its set is degraded, including when the error is found during that event's own
-inference. A failed check re-runs the pass from the ring once. These
-checks and the retry are not built yet.
+Both energies are in units of ``4^E_Y``, and ``Ein * 4^E_Y`` is the energy of ``yhat``. It
+follows from the inverse split: with ``Yp[0] = 0`` and before ``Q`` is rounded, the sum of
+``|Zi[k]|^2`` is exactly ``2 * SY``, and the transform raises the energy by 1,024. The inverse
+check also fails when the exponent of one product bin differs from that of bin 0, or when any
+``d[m]`` exceeds 17. A term with ``d[m] < -17`` is zero. An implementation may saturate
+``Eout`` at ``2^70 - 1``, which changes no verdict.
+
+Each pass gets one verdict (pass id, forward failed, inverse failed), in pass order, at most
+40 cycles after its last inverse output. A reset discards every verdict that has not left.
+The tolerances hold about six standard deviations of the rounding noise that the exponents at
+the ports allow, and a clean frame is expected never to fail.
+
+The filter waits for the verdict of its pass before it delivers the channel result, and the
+result is marked as a failed check if either energy check failed or if any of the filter's own
+checks below fails.
+
+* Product check. The two copies of ``Y`` are formed from separately registered operands, and
+  because both are rounded from the same exact product, every bin must satisfy
+  ``|Yc[k].re - 256 Yp[k].re| <= 128`` and the same for the imaginary parts.
+* Linear check. The pipeline's ``yhat[nc]`` is compared with the check copy's value at ``nc``,
+  ``S(nc) * 2^(E_Y - 25)``, at a common exponent ``t``, with ``emax`` the largest ``e[m]`` of
+  the pass's 1,024 inverse outputs:
+
+  .. code-block:: text
+
+     t    = max(min(E_Y + 7, emax + 5) - 4, E_Y - 25)
+     u    = floor(S(nc) * 2^(E_Y - 25 - t))
+     v    = floor(yhat[nc] * 2^-t)
+     B    = 2^(E_Y + 7 - t) + floor(2^(emax + 5 - t))
+     fail when |u - v| > B, unless emax + 5 - t > 61
+
+  The first term of ``B`` covers the rounding of ``Yp`` and of the inverse split, and the
+  second the roundings inside the inverse pipeline.
+* Neighbour check. ``S(nc - 1) + S(nc + 1)`` is formed a second time from its own copy of the
+  check-buffer word, its own phases (started from the second peak search's ``nc``) and its own
+  table values, and must equal the sum of the two neighbour sums exactly.
+* Second peak search. A second search on the same inverse outputs must give the same ``nc``,
+  ``yhat[nc]`` and ``emax``.
+* Second result. AMP, DELAY and CHI2 are computed a second time from second copies of
+  ``E_X``, ``H_EXP``, ``J_EXP``, ``NORM_M``, ``NORM_E`` and ``SUMX`` (accumulated from
+  separately registered ``X`` and ``1/J``) and from the second search's ``nc``, and must agree
+  with the first.
+* Parity. Every word of the coefficient prefetch buffer, the ``Yp`` output buffer and the check
+  buffers carries a parity bit that is written with the word and checked when it is read.
+
+``S(n)`` ignores ``Yc[1024].im``, but the inverse transform does not, so a channel set must
+have ``Im H[1024] = 0``, as every real filter does. A set that breaks this rule can fail the
+linear check on clean data.
+
+In the ring, the baseline register with its subtraction is computed twice from separately
+registered operands, and every outgoing sample is compared with its second copy. A mismatch
+fails the pass's check. A failed check of any kind re-runs the pass from the ring once (see
+Passes). The classifier reports CLASS 15 when its set is degraded, including when the error is
+found during that event's own inference.
 
 Throughput
 ----------

@@ -5,7 +5,8 @@ Optimal filter
 ``Y`` to ``lh_fft`` and keeps a wider check copy. After the inverse transform it finds the
 coarse peak in the delay window, recomputes ``y`` at the peak and its two neighbours from the
 check copy, and forms the amplitude and chi-square. The arithmetic is that of the interface
-specification, sections "Filter product", "Peak search and refinement" and "Chi-square".
+specification, sections "Filter product", "Peak search and refinement" and "Chi-square". Every
+result carries the verdict of the checks in section "Datapath checks".
 
 Product
 -------
@@ -17,8 +18,10 @@ word 0 does not mark the pass. A read is requested only when the eight-word pref
 room for it and for every read already granted. A word returned with ``cs_rerr_i`` sets
 ``no_coef`` in the result of its pass.
 
-``lh_of_product`` takes one bin per cycle through five stages and forms ``Yp``, ``Yc`` and the
-``SUMX`` accumulator. Its ``ybin`` output passes a six-entry buffer, and a bin is accepted only
+``lh_of_product`` takes one bin per cycle through five stages. It has two paths with their own
+operand registers. The pipeline path forms ``Yp`` and ``SUMX``. The check path registers ``X``
+and the coefficient word a second time and forms ``Yc`` and a second ``SUMX``. The header words
+are also held twice. The ``ybin`` output passes a six-entry buffer, and a bin is accepted only
 when that buffer has room for every bin already in the pipeline, so ``xbin_ready_o`` does not
 depend on ``ybin_ready_i`` in the same cycle.
 
@@ -29,7 +32,8 @@ We keep two check buffers of 1,024 64-bit words, each holding ``Yc.re``, ``Yc.im
 parity bit per part. Bin ``k`` is kept at address ``k mod 1024``, so bin 1024 uses address 0,
 which bin 0 never needs because ``Yc[0]`` is zero. Frames alternate between the buffers. The
 first bin of a frame waits until its buffer has been read out by the refinement two passes
-back. The exponents, header fields, ``SUMX`` and error flag of a frame travel with its buffer.
+back. The exponents, header fields, both ``SUMX`` values and the error flags of a frame travel
+with its buffer.
 
 Peak search and refinement
 --------------------------
@@ -38,48 +42,201 @@ Peak search and refinement
 normalized to 18 bits. Equal values give equal keys whatever their exponents, so one integer
 compare orders them exactly. The even index of a beat wins a tie inside the beat, and the
 running best is replaced on a tie only by a lower index. ``DELAY_WIN`` is sampled with the
-first beat of each frame and held for the frame.
+first beat of each frame and held for the frame. The search also delivers the key of the peak,
+from which the linear check recovers ``yhat[nc]``, and the largest exponent of the frame.
 
-``lh_of_refine`` reads bins 1 to 1024 once and keeps three accumulators. The phase of each
-candidate advances by ``n`` per bin, modulo 2,048. ``Tc`` and ``Ts`` come from a quarter-wave
-table in ``lh_cos_pkg``, shared with the transform and written by ``rtl/pkg/gen_cos.py``, which
-also checks the folded table against all 2,048 points of both functions. It is split into banks
-of 128 entries to keep synthesis from inferring a memory over the flow's 4,096-bit limit.
+``lh_of_refine`` reads bins 1 to 1024 once and keeps three accumulators, and a fourth one for
+the neighbour check. The phase of each candidate advances by ``n`` per bin, modulo 2,048.
+``Tc`` and ``Ts`` come from a quarter-wave table in ``lh_cos_pkg``, shared with the transform
+and written by ``rtl/pkg/gen_cos.py``, which also checks the folded table against all 2,048
+points of both functions. It is split into banks of 128 entries to keep synthesis from
+inferring a memory over the flow's 4,096-bit limit.
 
 ``lh_of_result`` picks ``n*``, shifts ``S(n*)`` with rounding and saturation, and forms
 ``AMP^2 * NORM_M`` with a shift-and-add multiplier. ``R`` is then subtracted in 32-bit chunks
 from the lowest set position upwards. The chunk below the binary point gives the rounding and
 sticky bits. Exponents far apart cost chunks instead of adder width, so the result stays exact
-for every header value. The peak search and the result arithmetic are modules of their own,
-so a second copy can be placed for the duplicated checks.
+for every header value.
+
+Checks
+------
+
+``lh_of_check`` holds the refinement's sums while it runs ``lh_of_result`` twice, first on the
+pipeline path's operands and then on the second copies, and computes the linear and neighbour
+checks in three free-running stages beside it. It then waits for the transform's verdict of
+the pass and delivers the result. ``check_fail`` is the OR of both energy verdicts, every check
+of the interface specification, and a verdict whose pass id does not match. The two results
+are compared in the cycle the result leaves, so an upset in either result register is seen.
+
+The rule we meet is that every datapath register is covered by at least one comparison whose
+two sides do not share that register. The table lists the register groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Register group
+     - Covered by
+   * - Prefetch buffer (coefficient and header words)
+     - parity, written from the store's data and checked as each word leaves
+   * - Operands, products, sums and ``Yp``, ``Yc`` of both paths
+     - product check in every bin, since each path has its own registers from ``X`` and the
+       coefficient word on
+   * - Header words, pipeline copy (``H_EXP`` also sets the ``ybin`` exponent)
+     - second result, and the linear check for ``H_EXP``
+   * - Header words, second copy
+     - second result
+   * - ``Yp`` output buffer
+     - parity, checked as each beat leaves
+   * - Check buffers
+     - parity on every read
+   * - ``SUMX`` path of either copy (squares, terms, accumulator, frame context)
+     - second result, whenever the upset changes CHI2 (one hidden by the clamp changes no
+       record)
+   * - ``E_X`` in the frame context, both copies
+     - second result, and the linear check for the first copy
+   * - Both peak searches (input, window, keys, running best, outputs)
+     - second peak search
+   * - Peak queue and the held peak entry
+     - second result for ``nc``, neighbour check for the second ``nc``, linear check for the key
+       and ``emax``
+   * - Refinement: read data, phases, table values, products, sums of ``nc``
+     - linear check
+   * - Refinement: the same for ``nc - 1`` and ``nc + 1``, and the neighbour copy
+     - neighbour check
+   * - Refinement shared registers (read data, bin weight, context copy)
+     - neighbour check and linear check, or second result for the context
+   * - Result arithmetic, all registers
+     - second result, run on the same unit at another time
+   * - First result copy and the result output register
+     - second result, compared as the result leaves
+
+These are not covered:
+
+* Control registers (valids, states, pass ids, bin counters, buffer selects, FIFO pointers) are
+  outside the rule. An upset there can lose or misplace a beat, which the assertions report in
+  simulation, but the chip does not detect it.
+* The channel number of a pass in ``lh_of_fetch``. An upset makes both paths read another
+  channel's set, which no check can tell from a good read.
+* The check logic itself (linear and neighbour stages, the held peak key and ``emax``, the
+  verdict FIFO). An upset there gives a false failure, or hides a failure only together with a
+  second upset.
+* The result arithmetic is repeated on one unit, so a permanent fault in it is not seen. The
+  requirement is upsets, which are transient.
+
+The linear check has a tolerance, so it sees only upsets whose effect at ``nc`` exceeds ``B``.
+On the model's pulse frames ``B`` is 0.05% to 0.07% of ``yhat[nc]`` when the peak fills the
+output mantissa, and up to 0.5% of a smaller peak (a negative pulse, whose positive maximum is
+small). This limits the cover of the refinement's ``nc`` path. For
+``Y`` it matters little inside ``lh_of``, because the product check and parity cover ``Yp``
+and ``Yc`` exactly. For a flip of ``Yp`` after it leaves ``lh_of`` (that is, inside the inverse
+transform) the linear and inverse energy checks are the only cover. ``prep.py`` measures this
+on model frames, as listed below.
+
+The cost of each check, from the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Added logic
+   * - Product check copy
+     - second operand, product and sum registers, four 21 x 17 multipliers, two 21 x 21
+       squarers, two 21 x 17 multipliers and a 71-bit accumulator for the second ``SUMX``, two
+       33-bit compares
+   * - Parity
+     - one bit per prefetch and output-buffer word and its trees, two trees on the check-buffer
+       read (the buffers already held the bits)
+   * - Second peak search
+     - a second ``lh_of_peak``
+   * - Neighbour check
+     - two phase accumulators, four table lookups, two 31 x 19 multipliers and a 61-bit
+       accumulator
+   * - Second result
+     - no second unit, about 74 cycles per pass and a 76-bit copy of the first result
+   * - Linear check
+     - a 60-bit right shifter, a 19-to-64-bit shifter, a 64-bit subtract and compare
+   * - Verdicts
+     - a four-entry FIFO
+
+We chose the repeated run for the result arithmetic because the pass leaves time for it. The
+refinement and the checks take 1,176 cycles of the 2,421 that a pass occupies the transform, and
+the check buffer is released as soon as the refinement has read it. ``SUMX`` cannot be repeated
+this way because ``X`` is not kept, and the neighbour sums cannot because a second read of the
+check buffer would hold it past the start of the product two passes later. Those two are second
+instances. The design was not synthesized after these changes.
 
 Measured
 --------
 
+``make unit-of`` (seed 1) gives these figures.
+
 .. list-table::
    :header-rows: 1
+   :widths: 70 30
 
    * - Quantity
-     - Cycles
+     - Value
    * - Product frame at full rate
-     - 1,025
-   * - Refinement, peak queue to result unit
-     - 1,030
-   * - Result arithmetic, worst of 2,000 vectors
-     - 86
+     - 1,025 cycles
+   * - Refinement, peak queue to held sums
+     - 1,030 cycles
+   * - Result arithmetic alone, worst of 2,000 vectors
+     - 86 cycles
+   * - Both result runs and the checks, after the refinement
+     - 146 cycles
+   * - Result after the last inverse output, at full rate
+     - at most 1,330 cycles
+   * - Clean model frames with the linear check firing
+     - 0 of 350
+   * - Largest ``|u - v| / B`` on those frames
+     - 0.28
+   * - ``Yp`` bit 9 flips after the product, caught by the linear check
+     - 30 of 88
+   * - ``Yp`` bit 10 flips after the product, caught by the linear check
+     - 55 of 88
+   * - Of those flips, ones moving AMP by more than 0.1%
+     - none
+   * - Register groups upset in the testbench, caught
+     - 24 of 24
 
-Synthesis of ``lh_of`` alone with the project's flow settings (slow corner, 64 MHz, before
-placement) gives 164,065 cells and 2.15 mm2 including both check-buffer macros, and a worst
-setup slack of +0.71 ns. Place and route was not run.
+The model frames are windows of noise, tiny pulses (12 LSB on 1.2 LSB rms noise), pulses with
+baselines of -6,000, 0 and +2,000 LSB, full-scale pulses, zeros, full-scale samples of
+alternating sign, full-scale steps, and a tone that drives a forward normalizer into
+saturation, with the fast and slow pulse filters of the physics tests. The flips hit
+``Re Yp`` of one random bin from 21 to 1024 of each pulse frame. Most such flips move ``yhat``
+but not AMP, because AMP comes from ``Yc``. Two runs of the same sweep over 2,800 frames each
+(the second with the saturating tone) gave no firing and largest ratios of 0.25 and 0.31. They
+caught 273 and 258 of the bit-9 flips (800 and 700 tried) and 488 and 446 of the bit-10 flips.
+Of the flips that moved AMP by more than 0.1%, they caught 5 of 6 and 5 of 5 for bit 9, and 10
+of 12 and 7 of 7 for bit 10. So a flip of ``Yp`` inside the inverse transform that moves AMP
+can escape the linear check, and then only the inverse energy check can see it.
+
+On a further 2,400 frames, 300 of each kind, ``(u - v) / B`` has a standard deviation of 0.04
+to 0.06 for the noise, pulse and step kinds and below 0.01 for the others. ``B`` is therefore
+16 to 24 of the measured standard deviations, which is how we chose it. We did not derive a
+deterministic worst case, because the roundings inside the inverse pipeline happen at block
+exponents that ``lh_of`` does not see.
 
 Verification
 ------------
 
 ``make unit-of`` runs ``dv/unit/of`` against a Python model of the specification in exact
-integers and fractions. Every ``ybin`` beat and every result of 22 passes is checked under
-random grants with blackouts, backpressure and input gaps, then again at full rate after a
-reset in the middle of a product. The passes cover negative peaks, ties in ``yhat`` and ``S``,
-windows at both edges with wrapped neighbours, ``MIN > MAX``, saturated ``AMP``, ``CHI2`` at
-both clamps, rounding halves and an uncorrectable word. A second ``lh_of_result`` takes 2,000
-vectors over the whole exponent range. Five cover points (buffer, coefficient and output
-waits, a queued peak, product beside refinement) must be hit.
+integers and fractions, with the inverse transform of the project's transaction model feeding
+``ysmp``. Every ``ybin`` beat and every result of 36 passes is checked under random grants with
+blackouts, backpressure and input gaps, then again at full rate after a reset in the middle of
+a product. The passes cover negative peaks, ties in ``yhat`` and ``S``, windows at both edges
+with wrapped neighbours, ``MIN > MAX``, saturated ``AMP``, ``CHI2`` at both clamps, rounding
+halves, an uncorrectable word, windows of every kind through the forward transform, and failed
+forward and inverse verdicts. The expected ``check_fail`` comes from the model. It is 1 for the
+three failed verdicts and for the pass whose ``yhat`` is a tie pattern instead of the inverse
+of ``Yp``, and 0 for every other pass. The verdict of each pass arrives 0 to 39 cycles after its last
+inverse output.
+
+Two more full-rate runs then invert one register bit in each of 24 register groups, one group
+per pass, by hierarchical name from the testbench. The bits are chosen so that the upset
+changes the result by far more than any tolerance, and every such pass must report
+``check_fail``. A second ``lh_of_result`` takes 2,000 vectors over the whole exponent range.
+Five cover points (buffer, coefficient and output waits, a queued peak, product beside
+refinement) must be hit.

@@ -33,6 +33,9 @@ rtl/sched/lh_sched.sv
 rtl/sched/lh_sched_admit.sv
 rtl/sched/lh_sched_pass.sv
 rtl/sched/lh_sched_queue.sv
+rtl/fft/energy/lh_fft_energy_isqrt.sv
+rtl/fft/energy/lh_fft_energy_bins.sv
+rtl/fft/energy/lh_fft_energy.sv
 rtl/fft/lh_fft.sv
 rtl/fft/lh_fft_bf.sv
 rtl/fft/lh_fft_delay.sv
@@ -49,6 +52,7 @@ rtl/of/lh_of_peak.sv
 rtl/of/lh_of_product.sv
 rtl/of/lh_of_refine.sv
 rtl/of/lh_of_result.sv
+rtl/of/lh_of_check.sv
 rtl/cstore/bch/lh_bch_dec.sv
 rtl/cstore/bch/lh_bch_enc.sv
 rtl/cstore/bch/lh_gf64_mul.sv

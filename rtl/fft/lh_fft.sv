@@ -17,7 +17,9 @@ module lh_fft
     output logic         ybin_ready_o,
     input  lh_ybin_t     ybin_i,
     output logic         ysmp_valid_o,
-    output lh_ysmp_t     ysmp_o
+    output lh_ysmp_t     ysmp_o,
+    output logic         chk_valid_o,
+    output lh_fft_chk_t  chk_o
 );
 
   localparam int unsigned NumPairs = 5;
@@ -97,6 +99,22 @@ module lh_fft
       .out_re_o(inv_re),
       .out_im_o(inv_im),
       .out_tag_o(inv_tag)
+  );
+
+  // ENERGY CHECKS
+  lh_fft_energy u_energy (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .win_valid_i(win_valid_i && win_ready_o),
+      .win_i(win_i),
+      .xbin_valid_i(xbin_valid_o && xbin_ready_i),
+      .xbin_i(xbin_o),
+      .ybin_valid_i(ybin_valid_i && ybin_ready_o),
+      .ybin_i(ybin_i),
+      .ysmp_valid_i(ysmp_valid_o),
+      .ysmp_i(ysmp_o),
+      .chk_valid_o(chk_valid_o),
+      .chk_o(chk_o)
   );
 
   `LH_ASSERT_HANDSHAKE(XbinStable, xbin_valid_o, xbin_ready_i, xbin_o, clk_i, rst_ni)

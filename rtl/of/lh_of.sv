@@ -21,6 +21,8 @@ module lh_of
     output lh_ybin_t                     ybin_o,
     input  logic                         ysmp_valid_i,
     input  lh_ysmp_t                     ysmp_i,
+    input  logic                         fchk_valid_i,
+    input  lh_fft_chk_t                  fchk_i,
     output logic                         cs_req_o,
     output lh_cs_addr_t                  cs_addr_o,
     input  logic                         cs_gnt_i,
@@ -38,6 +40,7 @@ module lh_of
   logic coef_ready;
   logic [PayloadW-1:0] coef;
   logic coef_rerr;
+  logic coef_perr;
 
   lh_of_fetch u_fetch (
       .clk_i(clk_i),
@@ -54,7 +57,8 @@ module lh_of
       .coef_valid_o(coef_valid),
       .coef_ready_i(coef_ready),
       .coef_o(coef),
-      .coef_rerr_o(coef_rerr)
+      .coef_rerr_o(coef_rerr),
+      .coef_perr_o(coef_perr)
   );
 
   // PRODUCT
@@ -76,6 +80,7 @@ module lh_of
       .coef_ready_o(coef_ready),
       .coef_i(coef),
       .coef_rerr_i(coef_rerr),
+      .coef_perr_i(coef_perr),
       .ybin_valid_o(ybin_valid_o),
       .ybin_ready_i(ybin_ready_i),
       .ybin_o(ybin_o),
@@ -115,14 +120,14 @@ module lh_of
   end
 
   // COARSE PEAK
-  logic peak_valid;
-  logic [PassIdW-1:0] peak_id;
-  logic [DelayW11-1:0] peak_nc;
+  // Two searches on the same beats, each registering its own inputs. Their outputs must agree.
+  logic peak_valid, peak_dup_valid;
+  lh_of_peak_t peak, peak_dup;
+  lh_of_side_t side;
   logic peak_in_ready;
   logic queued_valid;
   logic queued_ready;
-  logic [PassIdW-1:0] queued_id;
-  logic [DelayW11-1:0] queued_nc;
+  lh_of_side_t queued;
 
   lh_of_peak u_peak (
       .clk_i(clk_i),
@@ -132,12 +137,32 @@ module lh_of
       .ysmp_valid_i(ysmp_valid_i),
       .ysmp_i(ysmp_i),
       .peak_valid_o(peak_valid),
-      .peak_id_o(peak_id),
-      .peak_nc_o(peak_nc)
+      .peak_id_o(peak.id),
+      .peak_nc_o(peak.nc),
+      .peak_key_o(peak.key),
+      .peak_emax_o(peak.emax)
   );
 
+  lh_of_peak u_peak_dup (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .delay_min_i(delay_min_i),
+      .delay_max_i(delay_max_i),
+      .ysmp_valid_i(ysmp_valid_i),
+      .ysmp_i(ysmp_i),
+      .peak_valid_o(peak_dup_valid),
+      .peak_id_o(peak_dup.id),
+      .peak_nc_o(peak_dup.nc),
+      .peak_key_o(peak_dup.key),
+      .peak_emax_o(peak_dup.emax)
+  );
+
+  assign side.peak = peak;
+  assign side.nc_dup = peak_dup.nc;
+  assign side.mismatch = !peak_dup_valid || (peak_dup != peak);
+
   lh_fifo #(
-      .Width(PassIdW + DelayW11),
+      .Width(SideW),
       .Depth(PeakQueue)
   ) u_peak_queue (
       .clk_i(clk_i),
@@ -145,27 +170,39 @@ module lh_of
       .clear_i(1'b0),
       .in_valid_i(peak_valid),
       .in_ready_o(peak_in_ready),
-      .in_data_i({peak_id, peak_nc}),
+      .in_data_i(side),
       .out_valid_o(queued_valid),
       .out_ready_i(queued_ready),
-      .out_data_o({queued_id, queued_nc}),
+      .out_data_o(queued),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // REFINEMENT AND RESULT
+  // The entry is kept for the checks until the result leaves, which is before the next load.
+  lh_of_side_t side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else if (queued_valid && queued_ready) begin
+      side_q <= queued;
+    end
+  end
+
+  // REFINEMENT
   logic refined_valid;
   logic refined_ready;
-  logic [RefinedW-1:0] refined;
+  lh_of_refined_t refined;
 
   lh_of_refine u_refine (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .peak_valid_i(queued_valid),
       .peak_ready_o(queued_ready),
-      .peak_id_i(queued_id),
-      .peak_nc_i(queued_nc),
+      .peak_id_i(queued.peak.id),
+      .peak_nc_i(queued.peak.nc),
+      .peak_nc_dup_i(queued.nc_dup),
       .ctx_i(ctx),
       .full_i(full),
       .release_o(release_buf),
@@ -178,12 +215,16 @@ module lh_of
       .refined_o(refined)
   );
 
-  lh_of_result u_result (
+  // RESULT AND CHECKS
+  lh_of_check u_check (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .refined_valid_i(refined_valid),
       .refined_ready_o(refined_ready),
       .refined_i(refined),
+      .side_i(side_q),
+      .fchk_valid_i(fchk_valid_i),
+      .fchk_i(fchk_i),
       .res_valid_o(res_valid_o),
       .res_o(res_o)
   );

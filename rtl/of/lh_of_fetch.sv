@@ -20,7 +20,8 @@ module lh_of_fetch
     output logic                       coef_valid_o,
     input  logic                       coef_ready_i,
     output logic        [PayloadW-1:0] coef_o,
-    output logic                       coef_rerr_o
+    output logic                       coef_rerr_o,
+    output logic                       coef_perr_o
 );
 
   localparam int unsigned NumIds = 2 ** PassIdW;
@@ -111,10 +112,14 @@ module lh_of_fetch
   end
 
   // PREFETCH BUFFER
+  // A parity bit is stored with every word and checked as the word leaves.
   logic fifo_in_ready;
+  logic coef_par;
+
+  assign coef_perr_o = coef_valid_o && (^{coef_par, coef_o});
 
   lh_fifo #(
-      .Width(PayloadW + 1),
+      .Width(PayloadW + 2),
       .Depth(Depth)
   ) u_prefetch (
       .clk_i(clk_i),
@@ -122,10 +127,10 @@ module lh_of_fetch
       .clear_i(1'b0),
       .in_valid_i(cs_rvalid_i),
       .in_ready_o(fifo_in_ready),
-      .in_data_i({cs_rerr_i, cs_rdata_i}),
+      .in_data_i({cs_rerr_i, ^cs_rdata_i, cs_rdata_i}),
       .out_valid_o(coef_valid_o),
       .out_ready_i(coef_ready_i),
-      .out_data_o({coef_rerr_o, coef_o}),
+      .out_data_o({coef_rerr_o, coef_par, coef_o}),
       .count_o(fifo_count)
   );
 

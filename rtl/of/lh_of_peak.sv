@@ -4,15 +4,17 @@
 module lh_of_peak
   import lh_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic     [DelayW11-1:0] delay_min_i,
-    input  logic     [DelayW11-1:0] delay_max_i,
-    input  logic                    ysmp_valid_i,
-    input  lh_ysmp_t                ysmp_i,
-    output logic                    peak_valid_o,
-    output logic     [ PassIdW-1:0] peak_id_o,
-    output logic     [DelayW11-1:0] peak_nc_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic     [ DelayW11-1:0] delay_min_i,
+    input  logic     [ DelayW11-1:0] delay_max_i,
+    input  logic                     ysmp_valid_i,
+    input  lh_ysmp_t                 ysmp_i,
+    output logic                     peak_valid_o,
+    output logic     [  PassIdW-1:0] peak_id_o,
+    output logic     [ DelayW11-1:0] peak_nc_o,
+    output logic     [ExpW+FftW+1:0] peak_key_o,
+    output logic     [     ExpW-1:0] peak_emax_o
 );
 
   // Every nonzero value is mapped to a signed key (exponent, normalized magnitude), so one
@@ -82,6 +84,7 @@ module lh_of_peak
   key_t key_even_q, key_odd_q;
   logic in_even_q, in_odd_q;
   logic [DelayW11-1:0] n_even_q;
+  logic signed [ExpW-1:0] exp2_q;
 
   assign n_even = {s1_q.idx, 1'b0};
   assign n_odd  = {s1_q.idx, 1'b1};
@@ -102,6 +105,7 @@ module lh_of_peak
       in_even_q <= whole || (n_even >= win_min_q && n_even <= win_max_q);
       in_odd_q <= whole || (n_odd >= win_min_q && n_odd <= win_max_q);
       n_even_q <= n_even;
+      exp2_q <= s1_q.exp;
       last2_q <= s1_q.last;
       id2_q <= s1_q.id;
     end
@@ -115,6 +119,7 @@ module lh_of_peak
   logic cand_valid_q;
   key_t cand_key_q;
   logic [DelayW11-1:0] cand_n_q;
+  logic signed [ExpW-1:0] exp3_q;
   logic take_odd;
 
   assign take_odd = in_odd_q && (!in_even_q || key_odd_q > key_even_q);
@@ -132,6 +137,7 @@ module lh_of_peak
       cand_valid_q <= in_even_q || in_odd_q;
       cand_key_q <= take_odd ? key_odd_q : key_even_q;
       cand_n_q <= take_odd ? (n_even_q | DelayW11'(1)) : n_even_q;
+      exp3_q <= exp2_q;
       last3_q <= last2_q;
       id3_q <= id2_q;
     end
@@ -143,10 +149,14 @@ module lh_of_peak
   logic [DelayW11-1:0] best_n_q;
   logic replace;
   logic [DelayW11-1:0] final_n;
+  logic emax_valid_q;
+  logic signed [ExpW-1:0] emax_q;
+  logic signed [ExpW-1:0] next_emax;
 
   assign replace = cand_valid_q && (!best_valid_q || cand_key_q > best_key_q ||
                                     (cand_key_q == best_key_q && cand_n_q < best_n_q));
   assign final_n = replace ? cand_n_q : best_n_q;
+  assign next_emax = (emax_valid_q && emax_q > exp3_q) ? emax_q : exp3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,13 +166,24 @@ module lh_of_peak
       peak_valid_o <= 1'b0;
       peak_id_o <= '0;
       peak_nc_o <= '0;
+      peak_key_o <= '0;
+      emax_valid_q <= 1'b0;
+      emax_q <= '0;
+      peak_emax_o <= '0;
     end else begin
       peak_valid_o <= v3_q && last3_q;
       if (v3_q && last3_q) begin
         best_valid_q <= 1'b0;
+        emax_valid_q <= 1'b0;
         peak_id_o <= id3_q;
         peak_nc_o <= final_n;
-      end else if (v3_q && replace) begin
+        peak_key_o <= replace ? cand_key_q : best_key_q;
+        peak_emax_o <= next_emax;
+      end else if (v3_q) begin
+        emax_valid_q <= 1'b1;
+        emax_q <= next_emax;
+      end
+      if (v3_q && !last3_q && replace) begin
         best_valid_q <= 1'b1;
         best_key_q <= cand_key_q;
         best_n_q <= cand_n_q;

@@ -17,6 +17,8 @@ package lh_of_pkg;
   localparam int unsigned BufAddrW = 10;
   localparam int unsigned BufWordW = 64;
   localparam int unsigned NumCand = 3;  // nc - 1, nc, nc + 1
+  localparam int unsigned PairW = SW + 1;  // S(nc - 1) + S(nc + 1)
+  localparam int unsigned KeyW = ExpW + FftW + 2;  // order key of a yhat value
 
   // check buffer word, Yc of one bin with a parity bit per part
   typedef struct packed {
@@ -41,6 +43,13 @@ package lh_of_pkg;
     logic signed [HdrFieldW-1:0] h_exp;
   } lh_of_exp_word_t;
 
+  // second copies of the result operands, registered apart from the first
+  typedef struct packed {
+    logic signed [ExpW-1:0] ex;
+    lh_of_hdr_t hdr;
+    logic [SumxW-1:0] sumx;
+  } lh_of_dup_t;
+
   // everything the result arithmetic needs from one product frame
   typedef struct packed {
     logic [PassIdW-1:0] id;
@@ -48,6 +57,8 @@ package lh_of_pkg;
     lh_of_hdr_t hdr;
     logic [SumxW-1:0] sumx;
     logic rerr;
+    logic fail;  // coefficient parity, product check or output parity
+    lh_of_dup_t dup;
   } lh_of_ctx_t;
 
   // refinement output for the result arithmetic
@@ -55,9 +66,26 @@ package lh_of_pkg;
     lh_of_ctx_t ctx;
     logic [DelayW11-1:0] nc;
     logic [NumCand-1:0][SW-1:0] sums;  // S(n) bits, two's complement
+    logic [PairW-1:0] pair;  // second computation of the neighbours
+    logic perr;  // check buffer parity
   } lh_of_refined_t;
 
+  // coarse peak of one frame as the checks need it
+  typedef struct packed {
+    logic [PassIdW-1:0] id;
+    logic [DelayW11-1:0] nc;
+    logic [KeyW-1:0] key;
+    logic signed [ExpW-1:0] emax;  // largest exponent of the frame
+  } lh_of_peak_t;
+
+  // peak queue entry, both searches
+  typedef struct packed {
+    lh_of_peak_t peak;
+    logic [DelayW11-1:0] nc_dup;
+    logic mismatch;
+  } lh_of_side_t;
+
   localparam int unsigned CtxW = $bits(lh_of_ctx_t);
-  localparam int unsigned RefinedW = $bits(lh_of_refined_t);
+  localparam int unsigned SideW = $bits(lh_of_side_t);
 
 endpackage

@@ -16,6 +16,7 @@ module lh_of_product
     output logic                          coef_ready_o,
     input  logic           [PayloadW-1:0] coef_i,
     input  logic                          coef_rerr_i,
+    input  logic                          coef_perr_i,
     output logic                          ybin_valid_o,
     input  logic                          ybin_ready_i,
     output lh_ybin_t                      ybin_o,
@@ -46,10 +47,21 @@ module lh_of_product
     HdrReady
   } hdr_state_e;
 
+  // Path C is the check copy. It has operand registers of its own, so an upset in one path
+  // shows up as a disagreement between the paths.
+  typedef struct packed {
+    logic last;
+    logic [BinW-1:0] bin;
+    logic buffer;
+    logic twice;
+  } meta_c_t;
+
   // HEADER WORDS
   hdr_state_e hdr_state_q;
   lh_of_hdr_t hdr_q;
+  lh_of_hdr_t hdr_c_q;
   logic hdr_rerr_q;
+  logic hdr_perr_q;
   logic hdr_pop;
   lh_of_exp_word_t exp_word;
 
@@ -81,18 +93,26 @@ module lh_of_product
     if (!rst_ni) begin
       hdr_state_q <= HdrExp;
       hdr_q <= '0;
+      hdr_c_q <= '0;
       hdr_rerr_q <= 1'b0;
+      hdr_perr_q <= 1'b0;
     end else if (hdr_pop) begin
       if (hdr_state_q == HdrExp) begin
-        hdr_state_q  <= HdrNorm;
-        hdr_q.h_exp  <= exp_word.h_exp;
-        hdr_q.j_exp  <= exp_word.j_exp;
-        hdr_q.norm_e <= exp_word.norm_e;
-        hdr_rerr_q   <= coef_rerr_i;
+        hdr_state_q    <= HdrNorm;
+        hdr_q.h_exp    <= exp_word.h_exp;
+        hdr_q.j_exp    <= exp_word.j_exp;
+        hdr_q.norm_e   <= exp_word.norm_e;
+        hdr_c_q.h_exp  <= exp_word.h_exp;
+        hdr_c_q.j_exp  <= exp_word.j_exp;
+        hdr_c_q.norm_e <= exp_word.norm_e;
+        hdr_rerr_q     <= coef_rerr_i;
+        hdr_perr_q     <= coef_perr_i;
       end else begin
-        hdr_state_q  <= HdrReady;
-        hdr_q.norm_m <= coef_i[NormW-1:0];
-        hdr_rerr_q   <= hdr_rerr_q | coef_rerr_i;
+        hdr_state_q    <= HdrReady;
+        hdr_q.norm_m   <= coef_i[NormW-1:0];
+        hdr_c_q.norm_m <= coef_i[NormW-1:0];
+        hdr_rerr_q     <= hdr_rerr_q | coef_rerr_i;
+        hdr_perr_q     <= hdr_perr_q | coef_perr_i;
       end
     end else if (accept && xbin_i.last) begin
       hdr_state_q <= HdrExp;
@@ -102,9 +122,18 @@ module lh_of_product
   // FRAME AND BUFFER STATE
   lh_of_ctx_t [1:0] ctx_q;
   logic [SumxW-1:0] acc_q;
+  logic [SumxW-1:0] acc_c_q;
   logic [TermW:0] weighted_q;
+  logic [TermW:0] weighted_c_q;
   logic last5_q;
   logic buf5_q;
+  logic last5_c_q;
+  logic buf5_c_q;
+  logic product_mismatch;
+  logic product_buffer;
+  logic out_pop;
+  logic out_perr;
+  logic out_buffer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,10 +147,11 @@ module lh_of_product
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_q  <= '0;
-      busy_q <= '0;
-      full_q <= '0;
-      acc_q  <= '0;
+      ctx_q   <= '0;
+      busy_q  <= '0;
+      full_q  <= '0;
+      acc_q   <= '0;
+      acc_c_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (release_i[b]) begin
@@ -136,8 +166,12 @@ module lh_of_product
         ctx_q[wr_buf_q].ex <= xbin_i.exp;
         ctx_q[wr_buf_q].hdr <= hdr_q;
         ctx_q[wr_buf_q].rerr <= hdr_rerr_q;
+        ctx_q[wr_buf_q].fail <= hdr_perr_q;
+        ctx_q[wr_buf_q].dup.ex <= xbin_i.exp;
+        ctx_q[wr_buf_q].dup.hdr <= hdr_c_q;
       end else if (accept) begin
         ctx_q[wr_buf_q].rerr <= ctx_q[wr_buf_q].rerr | coef_rerr_i;
+        ctx_q[wr_buf_q].fail <= ctx_q[wr_buf_q].fail | coef_perr_i;
       end
 
       if (v5_q && last5_q) begin
@@ -146,6 +180,16 @@ module lh_of_product
         acc_q <= '0;
       end else if (v5_q) begin
         acc_q <= acc_q + SumxW'(weighted_q);
+      end
+
+      if (v4_q && product_mismatch) ctx_q[product_buffer].fail <= 1'b1;
+      if (out_pop && out_perr) ctx_q[out_buffer].fail <= 1'b1;
+
+      if (v5_q && last5_c_q) begin
+        ctx_q[buf5_c_q].dup.sumx <= acc_c_q + SumxW'(weighted_c_q);
+        acc_c_q <= '0;
+      end else if (v5_q) begin
+        acc_c_q <= acc_c_q + SumxW'(weighted_c_q);
       end
     end
   end
@@ -159,6 +203,10 @@ module lh_of_product
   logic signed [HW-1:0] h_re_q, h_im_q;
   logic [InvJW-1:0] inv_j1_q;
   meta_t m1_q;
+  logic signed [XW-1:0] xc_re_q, xc_im_q;
+  logic signed [HW-1:0] hc_re_q, hc_im_q;
+  logic [InvJW-1:0] inv_jc1_q;
+  meta_c_t mc1_q;
   lh_coef_t coef;
 
   assign coef = lh_coef_t'(coef_i);
@@ -192,6 +240,15 @@ module lh_of_product
       m1_q.buffer <= wr_buf_q;
       m1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
       m1_q.yexp <= ExpW'(yexp_wide);
+      xc_re_q <= xbin_i.re;
+      xc_im_q <= xbin_i.im;
+      hc_re_q <= first_q ? '0 : coef.h_re;
+      hc_im_q <= first_q ? '0 : coef.h_im;
+      inv_jc1_q <= first_q ? '0 : coef.inv_j;
+      mc1_q.last <= xbin_i.last;
+      mc1_q.bin <= xbin_i.bin;
+      mc1_q.buffer <= wr_buf_q;
+      mc1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
     end
   end
 
@@ -200,6 +257,10 @@ module lh_of_product
   logic signed [2*XW-1:0] sq_re_q, sq_im_q;
   logic [InvJW-1:0] inv_j2_q;
   meta_t m2_q;
+  logic signed [XW+HW-1:0] prc_rr_q, prc_ii_q, prc_ri_q, prc_ir_q;
+  logic signed [2*XW-1:0] sqc_re_q, sqc_im_q;
+  logic [InvJW-1:0] inv_jc2_q;
+  meta_c_t mc2_q;
 
   always_ff @(posedge clk_i) begin
     if (v1_q) begin
@@ -211,6 +272,14 @@ module lh_of_product
       sq_im_q <= x_im_q * x_im_q;
       inv_j2_q <= inv_j1_q;
       m2_q <= m1_q;
+      prc_rr_q <= xc_re_q * hc_re_q;
+      prc_ii_q <= xc_im_q * hc_im_q;
+      prc_ri_q <= xc_re_q * hc_im_q;
+      prc_ir_q <= xc_im_q * hc_re_q;
+      sqc_re_q <= xc_re_q * xc_re_q;
+      sqc_im_q <= xc_im_q * xc_im_q;
+      inv_jc2_q <= inv_jc1_q;
+      mc2_q <= mc1_q;
     end
   end
 
@@ -219,6 +288,10 @@ module lh_of_product
   logic [Mag2W-1:0] mag2_q;
   logic [InvJW-1:0] inv_j3_q;
   meta_t m3_q;
+  logic signed [XhW-1:0] xhc_re_q, xhc_im_q;
+  logic [Mag2W-1:0] mag2c_q;
+  logic [InvJW-1:0] inv_jc3_q;
+  meta_c_t mc3_q;
 
   always_ff @(posedge clk_i) begin
     if (v2_q) begin
@@ -227,6 +300,11 @@ module lh_of_product
       mag2_q <= Mag2W'(sq_re_q) + Mag2W'(sq_im_q);
       inv_j3_q <= inv_j2_q;
       m3_q <= m2_q;
+      xhc_re_q <= XhW'(prc_rr_q) - XhW'(prc_ii_q);
+      xhc_im_q <= XhW'(prc_ri_q) + XhW'(prc_ir_q);
+      mag2c_q <= Mag2W'(sqc_re_q) + Mag2W'(sqc_im_q);
+      inv_jc3_q <= inv_jc2_q;
+      mc3_q <= mc2_q;
     end
   end
 
@@ -246,17 +324,22 @@ module lh_of_product
   logic signed [YW-1:0] yp_re_q, yp_im_q;
   logic signed [YcW-1:0] yc_re_q, yc_im_q;
   logic [SplitW+InvJW-1:0] term_lo_q, term_hi_q;
-  meta_t m4_q;
+  logic [SplitW+InvJW-1:0] term_c_lo_q, term_c_hi_q;
+  meta_t   m4_q;
+  meta_c_t mc4_q;
 
   always_ff @(posedge clk_i) begin
     if (v3_q) begin
       yp_re_q <= YW'(rhe(xh_re_q, YpShift));
       yp_im_q <= YW'(rhe(xh_im_q, YpShift));
-      yc_re_q <= YcW'(rhe(xh_re_q, YcShift));
-      yc_im_q <= YcW'(rhe(xh_im_q, YcShift));
+      yc_re_q <= YcW'(rhe(xhc_re_q, YcShift));
+      yc_im_q <= YcW'(rhe(xhc_im_q, YcShift));
       term_lo_q <= mag2_q[SplitW-1:0] * inv_j3_q;
       term_hi_q <= mag2_q[Mag2W-1:SplitW] * inv_j3_q;
+      term_c_lo_q <= mag2c_q[SplitW-1:0] * inv_jc3_q;
+      term_c_hi_q <= mag2c_q[Mag2W-1:SplitW] * inv_jc3_q;
       m4_q <= m3_q;
+      mc4_q <= mc3_q;
     end
   end
 
@@ -271,8 +354,14 @@ module lh_of_product
   assign ybin_in.im   = yp_im_q;
   assign ybin_in.exp  = m4_q.yexp;
 
+  // The buffer and a parity bit travel with every beat, and parity is checked as it leaves.
+  logic out_par;
+
+  assign out_pop  = ybin_valid_o && ybin_ready_i;
+  assign out_perr = ^{out_par, ybin_o};
+
   lh_fifo #(
-      .Width($bits(lh_ybin_t)),
+      .Width($bits(lh_ybin_t) + 2),
       .Depth(OutDepth)
   ) u_out (
       .clk_i(clk_i),
@@ -280,18 +369,32 @@ module lh_of_product
       .clear_i(1'b0),
       .in_valid_i(v4_q),
       .in_ready_o(out_ready),
-      .in_data_i(ybin_in),
+      .in_data_i({m4_q.buffer, ^ybin_in, ybin_in}),
       .out_valid_o(ybin_valid_o),
       .out_ready_i(ybin_ready_i),
-      .out_data_o(ybin_o),
+      .out_data_o({out_buffer, out_par, ybin_o}),
       .count_o(out_count)
   );
 
+  // PRODUCT CHECK
+  // Both copies round the same exact product, so |Yc - 256 Yp| <= 128 in each part. The copies
+  // come from separate operand registers, so any upset before this point breaks it.
+  localparam int unsigned CmpW = YcW + 2;
+  localparam logic signed [CmpW-1:0] ProductSlack = CmpW'(128);
+
+  logic signed [CmpW-1:0] product_diff_re, product_diff_im;
+
+  assign product_buffer = mc4_q.buffer;
+  assign product_diff_re = CmpW'(yc_re_q) - (CmpW'(yp_re_q) <<< (YpShift - YcShift));
+  assign product_diff_im = CmpW'(yc_im_q) - (CmpW'(yp_im_q) <<< (YpShift - YcShift));
+  assign product_mismatch = (product_diff_re > ProductSlack) || (product_diff_re < -ProductSlack) ||
+      (product_diff_im > ProductSlack) || (product_diff_im < -ProductSlack);
+
   // CHECK COPY
   // Bin 1024 is kept at address 0, which bin 0 never needs because its Yc is zero.
-  assign cb_we_o = v4_q && (m4_q.bin != '0);
-  assign cb_buf_o = m4_q.buffer;
-  assign cb_addr_o = m4_q.bin[BufAddrW-1:0];
+  assign cb_we_o = v4_q && (mc4_q.bin != '0);
+  assign cb_buf_o = mc4_q.buffer;
+  assign cb_addr_o = mc4_q.bin[BufAddrW-1:0];
   assign cb_wdata_o.re = yc_re_q;
   assign cb_wdata_o.im = yc_im_q;
   assign cb_wdata_o.par_re = ^yc_re_q;
@@ -299,14 +402,19 @@ module lh_of_product
 
   // CHI-SQUARE SUM
   logic [TermW-1:0] term;
+  logic [TermW-1:0] term_c;
 
-  assign term = (TermW'(term_hi_q) << SplitW) + TermW'(term_lo_q);
+  assign term   = (TermW'(term_hi_q) << SplitW) + TermW'(term_lo_q);
+  assign term_c = (TermW'(term_c_hi_q) << SplitW) + TermW'(term_c_lo_q);
 
   always_ff @(posedge clk_i) begin
     if (v4_q) begin
       weighted_q <= m4_q.twice ? {term, 1'b0} : {1'b0, term};
       last5_q <= m4_q.last;
       buf5_q <= m4_q.buffer;
+      weighted_c_q <= mc4_q.twice ? {term_c, 1'b0} : {1'b0, term_c};
+      last5_c_q <= mc4_q.last;
+      buf5_c_q <= mc4_q.buffer;
     end
   end
 

@@ -12,15 +12,14 @@ module lh_of_refine
     output logic                          peak_ready_o,
     input  logic           [ PassIdW-1:0] peak_id_i,
     input  logic           [DelayW11-1:0] peak_nc_i,
+    input  logic           [DelayW11-1:0] peak_nc_dup_i,
     input  lh_of_ctx_t     [         1:0] ctx_i,
     input  logic           [         1:0] full_i,
     output logic           [         1:0] release_o,
     output logic                          rd_req_o,
     output logic                          rd_buf_o,
     output logic           [BufAddrW-1:0] rd_addr_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  lh_of_yc_word_t                rd_data_i,        // parity is for the datapath checks
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  lh_of_yc_word_t                rd_data_i,
     output logic                          refined_valid_o,
     input  logic                          refined_ready_i,
     output lh_of_refined_t                refined_o
@@ -29,6 +28,10 @@ module lh_of_refine
   localparam int unsigned PhaseW = $clog2(CosPoints);
   localparam int unsigned ProdW = YcW + CosValW;
   localparam int unsigned TermDiffW = ProdW + 1;
+  localparam int unsigned PairTrigW = CosValW + 1;
+  localparam int unsigned PairProdW = YcW + PairTrigW;
+  localparam int unsigned PairDiffW = PairProdW + 1;
+  localparam int unsigned NumPair = 2;  // nc - 1 and nc + 1
 
   typedef logic signed [CosValW-1:0] trig_t;
 
@@ -135,6 +138,26 @@ module lh_of_refine
     end
   end
 
+  // NEIGHBOUR PHASES
+  // The second computation of the neighbours keeps its own phases, loaded from the other peak
+  // search.
+  logic [NumPair-1:0][PhaseW-1:0] pair_step_q;
+  logic [NumPair-1:0][PhaseW-1:0] pair_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_step_q  <= '0;
+      pair_phase_q <= '0;
+    end else if (load_q) begin
+      pair_step_q[0]  <= peak_nc_dup_i - PhaseW'(1);
+      pair_step_q[1]  <= peak_nc_dup_i + PhaseW'(1);
+      pair_phase_q[0] <= peak_nc_dup_i - PhaseW'(1);
+      pair_phase_q[1] <= peak_nc_dup_i + PhaseW'(1);
+    end else if (issue) begin
+      for (int j = 0; j < NumPair; j++) pair_phase_q[j] <= pair_phase_q[j] + pair_step_q[j];
+    end
+  end
+
   always_comb begin
     release_o = '0;
     release_o[rd_buf_q] = issue_last;
@@ -147,7 +170,10 @@ module lh_of_refine
   // STAGE 1 READ AND FOLD
   fold_t cos_fold1_q[NumCand];
   fold_t sin_fold1_q[NumCand];
-  logic  twice1_q;
+  logic twice1_q;
+  fold_t pair_cos_fold1_q[NumPair];
+  fold_t pair_sin_fold1_q[NumPair];
+  logic pair_twice1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,6 +196,11 @@ module lh_of_refine
         sin_fold1_q[j] <= fold_cos(phase_q[j] - PhaseW'(CosQuarter));
       end
       twice1_q <= (bin_q != BinW'(FftN));
+      for (int j = 0; j < NumPair; j++) begin
+        pair_cos_fold1_q[j] <= fold_cos(pair_phase_q[j]);
+        pair_sin_fold1_q[j] <= fold_cos(pair_phase_q[j] - PhaseW'(CosQuarter));
+      end
+      pair_twice1_q <= (bin_q != BinW'(FftN));
     end
   end
 
@@ -178,6 +209,24 @@ module lh_of_refine
   trig_t cos2_q[NumCand];
   trig_t sin2_q[NumCand];
   logic twice2_q;
+  logic signed [YcW-1:0] pair_re2_q, pair_im2_q;
+  logic signed [PairTrigW-1:0] pair_cos2_q, pair_sin2_q;
+  logic pair_twice2_q;
+  logic perr_q;
+  logic rd_perr;
+
+  // parity of both parts, checked on every read
+  assign rd_perr = (^{rd_data_i.par_re, rd_data_i.re}) || (^{rd_data_i.par_im, rd_data_i.im});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_q <= 1'b0;
+    end else if (load_q) begin
+      perr_q <= 1'b0;
+    end else if (v1_q && rd_perr) begin
+      perr_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (v1_q) begin
@@ -188,6 +237,19 @@ module lh_of_refine
         sin2_q[j] <= table_at(sin_fold1_q[j]);
       end
       twice2_q <= twice1_q;
+      pair_re2_q <= rd_data_i.re;
+      pair_im2_q <= rd_data_i.im;
+      pair_cos2_q <= PairTrigW'(table_at(
+          pair_cos_fold1_q[0]
+      )) + PairTrigW'(table_at(
+          pair_cos_fold1_q[1]
+      ));
+      pair_sin2_q <= PairTrigW'(table_at(
+          pair_sin_fold1_q[0]
+      )) + PairTrigW'(table_at(
+          pair_sin_fold1_q[1]
+      ));
+      pair_twice2_q <= pair_twice1_q;
     end
   end
 
@@ -195,9 +257,14 @@ module lh_of_refine
   logic signed [ProdW-1:0] prod_c3_q[NumCand];
   logic signed [ProdW-1:0] prod_s3_q[NumCand];
   logic twice3_q;
+  logic signed [PairProdW-1:0] pair_c3_q, pair_s3_q;
+  logic pair_twice3_q;
 
   always_ff @(posedge clk_i) begin
     if (v2_q) begin
+      pair_c3_q <= pair_re2_q * pair_cos2_q;
+      pair_s3_q <= pair_im2_q * pair_sin2_q;
+      pair_twice3_q <= pair_twice2_q;
       for (int j = 0; j < NumCand; j++) begin
         prod_c3_q[j] <= yc_re2_q * cos2_q[j];
         prod_s3_q[j] <= yc_im2_q * sin2_q[j];
@@ -209,9 +276,13 @@ module lh_of_refine
   // STAGE 4 DIFFERENCE
   logic signed [TermDiffW-1:0] diff4_q[NumCand];
   logic twice4_q;
+  logic signed [PairDiffW-1:0] pair_diff4_q;
+  logic pair_twice4_q;
 
   always_ff @(posedge clk_i) begin
     if (v3_q) begin
+      pair_diff4_q  <= PairDiffW'(pair_c3_q) - PairDiffW'(pair_s3_q);
+      pair_twice4_q <= pair_twice3_q;
       for (int j = 0; j < NumCand; j++) begin
         diff4_q[j] <= TermDiffW'(prod_c3_q[j]) - TermDiffW'(prod_s3_q[j]);
       end
@@ -221,22 +292,29 @@ module lh_of_refine
 
   // STAGE 5 ACCUMULATE
   logic signed [SW-1:0] sum_q[NumCand];
+  logic signed [PairW-1:0] pair_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
+      pair_sum_q <= '0;
     end else if (load_q) begin
       for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
+      pair_sum_q <= '0;
     end else if (v4_q) begin
       for (int j = 0; j < NumCand; j++) begin
         sum_q[j] <= sum_q[j] + (twice4_q ? (SW'(diff4_q[j]) <<< 1) : SW'(diff4_q[j]));
       end
+      pair_sum_q <= pair_sum_q + (pair_twice4_q ? (PairW'(pair_diff4_q) <<< 1) :
+          PairW'(pair_diff4_q));
     end
   end
 
   assign refined_valid_o = (state_q == Hold);
   assign refined_o.ctx = ctx_q;
   assign refined_o.nc = nc_q;
+  assign refined_o.pair = pair_sum_q;
+  assign refined_o.perr = perr_q;
   for (genvar j = 0; j < NumCand; j++) begin : g_sum
     assign refined_o.sums[j] = sum_q[j];
   end

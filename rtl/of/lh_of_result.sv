@@ -49,7 +49,10 @@ module lh_of_result
   } state_e;
 
   state_e state_q;
+  // The neighbour and parity fields are for lh_of_check.
+  /* verilator lint_off UNUSEDSIGNAL */
   lh_of_refined_t in_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] best_q;
   logic signed [SW-1:0] best_sum_q;
   logic signed [AmpW-1:0] amp_q;

@@ -45,7 +45,8 @@ package lh_pkg;
   localparam int unsigned StartLag = 1537;  // window complete, in sample periods after T
   localparam int unsigned DeadlineLag = 3584;  // first window word overwritten
   localparam int unsigned FirstPassPeriods = 60;  // charge of an event's first pass
-  localparam int unsigned PassPeriods = 20;  // charge of each further pass and the retry reserve
+  localparam int unsigned PassPeriods = 20;  // charge of each further pass
+  localparam int unsigned RetryPeriods = 120;  // charge of a re-run, FIRST_PASS + 3 * PASS
 
   // TRANSFORM
   localparam int unsigned FftN = 1024;

@@ -76,6 +76,8 @@ module lh_top
   lh_ybin_t ybin;
   logic ysmp_valid;
   lh_ysmp_t ysmp;
+  logic fchk_valid;
+  lh_fft_chk_t fchk;
   logic res_valid;
   lh_of_result_t res;
 
@@ -237,7 +239,9 @@ module lh_top
       .ybin_ready_o(ybin_ready),
       .ybin_i(ybin),
       .ysmp_valid_o(ysmp_valid),
-      .ysmp_o(ysmp)
+      .ysmp_o(ysmp),
+      .chk_valid_o(fchk_valid),
+      .chk_o(fchk)
   );
 
   lh_of u_of (
@@ -255,6 +259,8 @@ module lh_top
       .ybin_o(ybin),
       .ysmp_valid_i(ysmp_valid),
       .ysmp_i(ysmp),
+      .fchk_valid_i(fchk_valid),
+      .fchk_i(fchk),
       .cs_req_o(cs_rd_req),
       .cs_addr_o(cs_rd_addr),
       .cs_gnt_i(cs_rd_gnt),

@@ -7,15 +7,23 @@ log = (build / "sim.log").read_text()
 passes = int((build / "of_passes.txt").read_text().split()[0])
 expected = (build / "of_res_exp.txt").read_text().split("\n")[:passes]
 
-# two full runs must have reported every pass, each matching the model
-reported = re.findall(r"^pass +(\d+): id (\d+) amp (-?\d+) chi2 (\d+) peak (\d+) no_coef (\d)", log, re.M)
+# every result of every run must match the model
+reported = re.findall(r"^pass +(\d+): id (\d+) amp (-?\d+) chi2 (\d+) peak (\d+) no_coef (\d) check_fail (\d)",
+                      log, re.M)
+upsets = re.findall(r"^upset pass +(\d+): (.*), id (\d+) check_fail (\d)", log, re.M)
+rounds = len(re.findall(r"^upset round \d+: \d+ cycles", log, re.M))
 failures = []
-if len(reported) != 2 * passes:
-    failures.append(f"{len(reported)} results reported, {2 * passes} expected")
-for i, (p, pid, amp, chi2, peak, no_coef) in enumerate(reported):
-    want = expected[int(p)].split()
-    if [pid, amp, chi2, peak, no_coef] != want:
-        failures.append(f"result {i} (pass {p}) is {pid} {amp} {chi2} {peak} {no_coef}, model {' '.join(want)}")
+# every run reports each pass once, as a result or as an upset
+if len(reported) + len(upsets) != (2 + rounds) * passes:
+    failures.append(f"{len(reported)} results and {len(upsets)} upsets reported in {2 + rounds} runs "
+                    f"of {passes} passes")
+if len(upsets) != 24 or any(flag != "1" for *_, flag in upsets):
+    failures.append(f"{sum(flag == '1' for *_, flag in upsets)} of {len(upsets)} upsets caught, "
+                    "24 groups expected")
+for i, fields in enumerate(reported):
+    want = expected[int(fields[0])].split()
+    if list(fields[1:]) != want:
+        failures.append(f"result {i} (pass {fields[0]}) is {' '.join(fields[1:])}, model {' '.join(want)}")
 if "ERROR" in log:
     failures.append("the testbench reported errors")
 if "PASS tb_of" not in log:

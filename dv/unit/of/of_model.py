@@ -88,3 +88,23 @@ def arithmetic(sums, nc, ex, hdr, sx):
     r = Fraction(sx) * Fraction(2) ** (2 * ex + j_exp + 8) - Fraction(amp * amp * norm_m) * Fraction(2) ** norm_e
     chi2 = min(max(round(r), 0), 2 ** 32 - 1)
     return amp, chi2, cands[best], sums
+
+
+def linear_fail(s_nc, e_y, emax, y_mant, y_exp):
+    """Linear check of the interface specification: yhat[nc] against S(nc), both at exponent t."""
+    t = max(min(e_y + 7, emax + 5) - 4, e_y - 25)
+    u = s_nc >> (t - (e_y - 25))
+    v = y_mant << (y_exp - t) if y_exp >= t else y_mant >> (t - y_exp)
+    if emax + 5 - t > 61:
+        return False, 0.0
+    bound = (1 << (e_y + 7 - t)) + ((1 << (emax + 5 - t)) if emax + 5 >= t else 0)
+    return abs(u - v) > bound, abs(u - v) / bound
+
+
+def beat_values(beats):
+    """yhat mantissa and exponent of every n, and the largest exponent of the frame."""
+    values = {}
+    for idx, ye, yo, e in beats:
+        values[2 * idx] = (ye, e)
+        values[2 * idx + 1] = (yo, e)
+    return values, max(e for _, _, _, e in beats)

@@ -8,12 +8,16 @@ import numpy as np
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import of_model as m  # noqa: E402
+import lh_model as lm  # noqa: E402
+import physics as ph  # noqa: E402
 
 CHANNELS = 12
 SET_STRIDE = 1032
 XMAX = (1 << 20) - 1
 ARITH_VECTORS = 2000
+SWEEP_FRAMES = 350
 rng = random.Random(20261220)
 nrng = np.random.default_rng(7)
 
@@ -40,6 +44,9 @@ def pulse_spectrum(delay, amp, noise):
 def quantize_x(spectrum):
     scale = XMAX / max(np.max(np.abs(spectrum.real)), np.max(np.abs(spectrum.imag)), 1e-9)
     x = [(int(round(v.real * scale)), int(round(v.imag * scale))) for v in spectrum]
+    # bins 0 and 1024 of a real window are real
+    x[0] = (x[0][0], 0)
+    x[-1] = (x[-1][0], 0)
     return [(max(-XMAX, min(XMAX, a)), max(-XMAX, min(XMAX, b))) for a, b in x]
 
 
@@ -51,8 +58,11 @@ def template_set(seed_delay):
 
 
 def random_set():
-    return [(rng.randrange(-65536, 65536), rng.randrange(-65536, 65536), rng.randrange(0, 1 << 17))
+    coef = [(rng.randrange(-65536, 65536), rng.randrange(-65536, 65536), rng.randrange(0, 1 << 17))
             for _ in range(m.BINS)]
+    # a real filter has a real H at bin 1024, which the specification requires
+    coef[1024] = (coef[1024][0], 0, coef[1024][2])
+    return coef
 
 
 def ysmp_from(yc, ex_spread, force_negative=False):
@@ -74,6 +84,92 @@ def ysmp_from(yc, ex_spread, force_negative=False):
             e += 1
         beats.append((idx, ye, yo, e))
     return beats
+
+
+def inverse_beats(yp, yexp):
+    """The inverse transform of Yp as the ysmp stream, in pipeline order."""
+    re = np.array([[v[0] for v in yp]], dtype=np.int64)
+    im = np.array([[v[1] for v in yp]], dtype=np.int64)
+    mant, exps = lm.inverse_transform(re, im, np.array([yexp]))
+    beats = []
+    for p in range(1024):
+        idx = m.bitrev10(p)
+        beats.append((idx, int(mant[0, 2 * idx]), int(mant[0, 2 * idx + 1]), int(exps[0, 2 * idx])))
+    return beats
+
+
+def window_x(kind):
+    """X of a window of one kind, through the forward transform with its baseline removed."""
+    t = np.arange(m.POINTS)
+    noise = ph.noise_stream(nrng, m.POINTS, ph.NOISE_SIGMA, ph.NOISE_KNEE)
+    shape = ph.pulse_shape(t - 512 - rng.randrange(20), *ph.SLOW if rng.random() < 0.5 else ph.FAST)
+    base = rng.choice(ph.BASELINES)
+    if kind == "w_noise":
+        w = base + noise
+    elif kind == "w_tiny":
+        w = base + 0.2 * noise + 12 * shape
+    elif kind == "w_pulse":
+        w = base + noise + rng.uniform(200, 2000) * shape
+    elif kind == "w_full":
+        w = rng.choice([-7000, 7000]) * shape + noise
+    elif kind == "w_zero":
+        w = np.zeros(m.POINTS)
+    elif kind == "w_nyquist":
+        # full-scale samples of alternating sign, all their energy in bin 1024
+        w = np.where(t % 2 == 0, 8191.0, -8192.0)
+    elif kind == "w_step":
+        w = np.where(t >= rng.randrange(600, 1500), 8191.0, -8192.0)
+    if kind == "w_tone_sat":
+        # This tone rounds a forward stage-pair output up to 2^17, so a normalizer saturates.
+        x = np.rint(10152 * np.cos(2 * np.pi * (727 * t + 1189) / m.POINTS)).astype(np.int64)
+    else:
+        w = np.clip(np.round(w), -8192, 8191).astype(np.int64)
+        x = w - (int(w[:512].sum()) >> 9)
+    x_re, x_im, e_x = lm.forward_transform(x[None, :])
+    return [(int(a), int(b)) for a, b in zip(x_re[0], x_im[0])], int(e_x[0])
+
+
+def bound_sweep(count):
+    """Linear check on clean model frames of every kind, and on single flips of Yp."""
+    sets = [lm.parse_set(ph.quantize_set(p)) for p in ph.channel_layout()[:2]]
+    kinds = ["w_noise", "w_tiny", "w_pulse", "w_full", "w_zero", "w_nyquist", "w_step", "w_tone_sat"]
+    fired, worst, frames = 0, 0.0, 0
+    names = ("bit 9", "bit 10")
+    flips = {name: [0, 0, 0, 0] for name in names}  # caught, tried, moved, caught and moved
+    for i in range(count):
+        kind = kinds[i % len(kinds)]
+        x, ex = window_x(kind)
+        cs = sets[i % 2]
+        coef = list(zip(cs.h_re.tolist(), cs.h_im.tolist(), cs.inv_j.tolist()))
+        hdr = (cs.h_exp, cs.j_exp, cs.norm_e, cs.norm_m)
+        yp, yc, yexp = m.product(x, ex, coef, cs.h_exp)
+        beats = inverse_beats(yp, yexp)
+        nc = m.coarse_peak(beats, 0, m.POINTS - 1)
+        values, emax = m.beat_values(beats)
+        fail, ratio = m.linear_fail(m.s_at(yc, nc), yexp, emax, *values[nc])
+        fired += fail
+        worst = max(worst, ratio)
+        frames += 1
+        if kind not in ("w_pulse", "w_full"):
+            continue
+        amp = m.result(yc, nc, ex, hdr, 0)[0]
+        k = rng.randrange(21, m.BINS)
+        for name, bit in zip(names, (9, 10)):
+            up = list(yp)
+            up[k] = (up[k][0] ^ (1 << bit), up[k][1])
+            ub = inverse_beats(up, yexp)
+            unc = m.coarse_peak(ub, 0, m.POINTS - 1)
+            uv, uemax = m.beat_values(ub)
+            hit = m.linear_fail(m.s_at(yc, unc), yexp, uemax, *uv[unc])[0]
+            moved = m.result(yc, unc, ex, hdr, 0)[0]
+            big = abs(moved - amp) > 0.001 * abs(amp)
+            flips[name] = [a + b for a, b in zip(flips[name], (hit, 1, big, hit and big))]
+    print(f"prep: linear check on {frames} clean model frames fired {fired} times, "
+          f"largest |u - v| / B {worst:.3f}")
+    print("prep: flips of Re Yp after the product in a bin above 20, caught by the linear check, "
+          "and caught of those moving AMP by more than 0.1%: " +
+          ", ".join(f"{name} {c} of {n} and {cb} of {b}" for name, (c, n, b, cb) in flips.items()))
+    return fired
 
 
 def tie_beats():
@@ -159,6 +255,22 @@ def main():
         (3, "noise", 1, (0, 2047), "normal"),
         (5, "bin1024", 0, (0, 0), "round_tie"),
         (5, "bin1024", 0, (0, 0), "round_sticky"),
+        # windows through the forward transform, every kind the linear check must pass
+        (0, "w_noise", 0, (0, 2047), "window"),
+        (1, "w_tiny", 0, (0, 2047), "window"),
+        (2, "w_pulse", 0, (400, 800), "window"),
+        (4, "w_full", 0, (0, 2047), "window"),
+        (6, "w_zero", 0, (0, 2047), "window"),
+        (8, "w_nyquist", 0, (0, 2047), "window"),
+        (9, "w_step", 0, (0, 2047), "window"),
+        (0, "w_pulse", 0, (0, 2047), "window"),
+        (1, "w_full", 0, (0, 2047), "window"),
+        (2, "w_noise", 0, (0, 2047), "window"),
+        (10, "w_tone_sat", 0, (0, 2047), "window"),
+        # transform verdicts that fail
+        (4, "w_pulse", 0, (0, 2047), "fwd_fail"),
+        (6, "w_noise", 0, (0, 2047), "inv_fail"),
+        (8, "w_pulse", 0, (0, 2047), "both_fail"),
     ]
 
     # special sets and store errors
@@ -186,6 +298,8 @@ def main():
             # a negative cosine at bin 1, so all three candidates are negative
             x = [(0, 0)] * m.BINS
             x[1] = (-XMAX, 0)
+        elif kind.startswith("w_"):
+            x, ex = window_x(kind)
         else:
             x = make_x(kind, ch)
         if ch not in hdrs:
@@ -194,24 +308,32 @@ def main():
         h_exp, j_exp, norm_e, norm_m = hdrs[ch]
         yp, yc, yexp = m.product(x, ex, coef, h_exp)
         sx = m.sumx(x, coef)
+        # Two passes keep made-up yhat values, so the model decides whether the linear check fires.
         if mode == "tie_peak":
             beats = tie_beats()
+        elif mode == "all_negative":
+            beats = ysmp_from(yc, 3, force_negative=True)
         else:
-            beats = ysmp_from(yc, 3, force_negative=(mode == "all_negative"))
+            beats = inverse_beats(yp, yexp)
         nc = m.coarse_peak(beats, dmin, dmax)
         amp, chi2, peak, sums = m.result(yc, nc, ex, hdrs[ch], sx)
         rerr = int(any(w in errs[ch] for w in list(range(1, 1025)) + [1025, 1026]))
+        values, emax = m.beat_values(beats)
+        linear, _ = m.linear_fail(sums[1], yexp, emax, *values[nc])
+        fwd = int(mode in ("fwd_fail", "both_fail"))
+        inv = int(mode in ("inv_fail", "both_fail"))
+        check = int(linear or fwd or inv)
         # any id other than the last one, so ids are reused out of order
         pid = rng.choice([v for v in range(4) if not passes or v != int(passes[-1].split()[0])])
-        passes.append(f"{pid} {ch} {dmin} {dmax}")
+        passes.append(f"{pid} {ch} {dmin} {dmax} {fwd} {inv}")
         for k in m.PAIR_ORDER:
             xlines.append(f"{k} {x[k][0]} {x[k][1]} {ex}")
             blines.append(f"{k} {yp[k][0]} {yp[k][1]} {yexp}")
         for idx, ye, yo, e in beats:
             ylines.append(f"{idx} {ye} {yo} {e}")
-        rlines.append(f"{pid} {amp} {chi2} {peak} {rerr}")
+        rlines.append(f"{pid} {amp} {chi2} {peak} {rerr} {check}")
         table.append(f"pass {i:2d} ch {ch:2d} {mode:12s} nc {nc:4d} peak {peak:4d} amp {amp:11d} "
-                     f"chi2 {chi2:10d} S {sums}")
+                     f"chi2 {chi2:10d} check {check} linear {int(linear)} S {sums}")
 
     # RESULT ARITHMETIC VECTORS
     # Driven straight into a second lh_of_result, over the whole exponent range and with
@@ -267,6 +389,9 @@ def main():
         alines.append(" ".join(str(v) for v in (ex, h_exp, j_exp, norm_e, norm_m, f"{sx:x}", nc)) + " " +
                       " ".join(f"{v & ((1 << 60) - 1):x}" for v in sums) + f" {amp} {chi2} {peak}")
     print(f"prep: {len(cases)} passes, {len(alines)} arithmetic vectors {kinds}")
+    if bound_sweep(SWEEP_FRAMES):
+        print("prep: FAIL, the linear check fired on clean frames")
+        sys.exit(1)
     (out / "of_arith.txt").write_text(f"{len(alines)}\n" + "\n".join(alines) + "\n")
 
     # STORE IMAGE

@@ -25,6 +25,8 @@ module tb_of;
   lh_ybin_t ybin;
   logic ysmp_valid;
   lh_ysmp_t ysmp;
+  logic fchk_valid;
+  lh_fft_chk_t fchk;
   logic cs_req, cs_gnt, cs_rvalid, cs_rerr;
   lh_cs_addr_t cs_addr;
   logic [PayloadW-1:0] cs_rdata;
@@ -46,6 +48,8 @@ module tb_of;
       .ybin_o(ybin),
       .ysmp_valid_i(ysmp_valid),
       .ysmp_i(ysmp),
+      .fchk_valid_i(fchk_valid),
+      .fchk_i(fchk),
       .cs_req_o(cs_req),
       .cs_addr_o(cs_addr),
       .cs_gnt_i(cs_gnt),
@@ -78,13 +82,15 @@ module tb_of;
   int pass_ch[MaxPasses];
   int pass_min[MaxPasses];
   int pass_max[MaxPasses];
+  int pass_fwd[MaxPasses];
+  int pass_inv[MaxPasses];
   int x_bin[MaxPasses][NumBins], x_re[MaxPasses][NumBins], x_im[MaxPasses][NumBins];
   int x_exp[MaxPasses][NumBins];
   int y_idx[MaxPasses][FftN], y_even[MaxPasses][FftN], y_odd[MaxPasses][FftN];
   int y_exp[MaxPasses][FftN];
   int e_bin[MaxPasses][NumBins], e_re[MaxPasses][NumBins], e_im[MaxPasses][NumBins];
   int e_exp[MaxPasses][NumBins];
-  int r_id[MaxPasses], r_peak[MaxPasses], r_nocoef[MaxPasses];
+  int r_id[MaxPasses], r_peak[MaxPasses], r_nocoef[MaxPasses], r_check[MaxPasses];
   longint r_amp[MaxPasses], r_chi2[MaxPasses];
   logic [PayloadW-1:0] store_data[StoreWords];
   logic store_err[StoreWords];
@@ -113,8 +119,9 @@ module tb_of;
     n = $fscanf(fd, "%d", num_passes);
     if (num_passes > MaxPasses) $fatal(1, "too many passes");
     for (int p = 0; p < num_passes; p++) begin
-      n = $fscanf(fd, "%d %d %d %d", pass_id[p], pass_ch[p], pass_min[p], pass_max[p]);
-      if (n != 4) $fatal(1, "of_passes.txt short");
+      n = $fscanf(fd, "%d %d %d %d %d %d", pass_id[p], pass_ch[p], pass_min[p], pass_max[p],
+                  pass_fwd[p], pass_inv[p]);
+      if (n != 6) $fatal(1, "of_passes.txt short");
     end
     $fclose(fd);
 
@@ -147,8 +154,8 @@ module tb_of;
 
     fd = $fopen("of_res_exp.txt", "r");
     for (int p = 0; p < num_passes; p++) begin
-      n = $fscanf(fd, "%d %d %d %d %d", r_id[p], la, lb, r_peak[p], r_nocoef[p]);
-      if (n != 5) $fatal(1, "of_res_exp.txt short");
+      n = $fscanf(fd, "%d %d %d %d %d %d", r_id[p], la, lb, r_peak[p], r_nocoef[p], r_check[p]);
+      if (n != 6) $fatal(1, "of_res_exp.txt short");
       r_amp[p]  = la;
       r_chi2[p] = lb;
     end
@@ -234,7 +241,7 @@ module tb_of;
       int p, k;
       p = ybin_frames;
       k = ybin_beats;
-      if (!checking) begin
+      if (!checking || (p < num_passes && upset_group[p] >= 0)) begin
       end else if (p >= num_passes) begin
         $display("ERROR: ybin beat beyond the last pass");
         errors++;
@@ -261,20 +268,43 @@ module tb_of;
 
   // RESULT MONITOR
   always @(posedge clk) begin
+    if (rst_n && res_valid && res.check_fail) begin
+      $display("  checks: linear %0d neighbours %0d runs %0d peaks %0d buffer parity %0d product %0d verdict %0d %0d",
+               dut.u_check.linear_fail_q, dut.u_check.pair_fail_q, dut.u_check.runs_differ,
+               dut.side_q.mismatch, dut.refined.perr, dut.refined.ctx.fail, dut.u_check.chk.fwd_fail,
+               dut.u_check.chk.inv_fail);
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst_n && checking && res_valid) begin
       int p;
       p = results;
       if (p >= num_passes) begin
         $display("ERROR: result beyond the last pass");
         errors++;
+      end else if (upset_group[p] >= 0) begin
+        $display("upset pass %2d: %s, id %0d check_fail %0d", p, UpsetName[upset_group[p]], res.id,
+                 res.check_fail);
+        upsets_seen++;
+        if (!upset_done[p]) begin
+          $display("ERROR: the upset of pass %0d was never applied", p);
+          errors++;
+        end else if (res.id != PassIdW'(r_id[p]) || !res.check_fail) begin
+          $display("ERROR: upset pass %0d (%s) not caught", p, UpsetName[upset_group[p]]);
+          errors++;
+        end else begin
+          upsets_caught++;
+        end
       end else begin
         $display("pass %2d: id %0d amp %0d chi2 %0d peak %0d no_coef %0d check_fail %0d", p,
                  res.id, res.amp, res.chi2, res.peak, res.no_coef, res.check_fail);
         if (res.id != PassIdW'(r_id[p]) || longint'(res.amp) != r_amp[p] ||
             longint'(res.chi2) != r_chi2[p] || int'(res.peak) != r_peak[p] ||
-            res.no_coef != r_nocoef[p][0] || res.check_fail != 1'b0) begin
-          $display("ERROR: pass %0d expected id %0d amp %0d chi2 %0d peak %0d no_coef %0d", p,
-                   r_id[p], r_amp[p], r_chi2[p], r_peak[p], r_nocoef[p]);
+            res.no_coef != r_nocoef[p][0] || res.check_fail != r_check[p][0]) begin
+          $display("ERROR: pass %0d expected id %0d amp %0d chi2 %0d peak %0d no_coef %0d %s %0d",
+                   p, r_id[p], r_amp[p], r_chi2[p], r_peak[p], r_nocoef[p], "check_fail",
+                   r_check[p]);
           errors++;
         end
       end
@@ -295,6 +325,7 @@ module tb_of;
   longint refine_start;
   longint refine_max;
   logic   x_first_q;
+  logic   refined_valid_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -308,10 +339,12 @@ module tb_of;
       end
     end
     if (rst_n && ysmp_valid && ysmp.last) ysmp_last_cycle = cycle;
-    if (rst_n && dut.refined_valid && dut.refined_ready) begin
+    // the refinement ends where its sums are held for the result arithmetic and the checks
+    if (rst_n && dut.refined_valid && !refined_valid_q) begin
       arith_start = cycle;
       if (cycle - refine_start > refine_max) refine_max = cycle - refine_start;
     end
+    refined_valid_q <= rst_n && dut.refined_valid;
     if (rst_n && dut.queued_valid && dut.queued_ready) refine_start = cycle;
     if (rst_n && res_valid && cycle - arith_start > arith_max) arith_max = cycle - arith_start;
     if (rst_n && res_valid && cycle - ysmp_last_cycle > result_latency_max) begin
@@ -350,6 +383,207 @@ module tb_of;
       if (xbin_valid && !dut.u_product.first_q && !dut.coef_valid) cover_coef_wait++;
       if (xbin_valid && !dut.u_product.credit) cover_credit_wait++;
       if (dut.cb_we && dut.rd_req) cover_overlap++;
+    end
+  end
+
+  // TRANSFORM VERDICTS
+  // One per pass in pass order, within 40 cycles of the pass's last inverse output.
+  localparam int unsigned VerdictLag = 39;
+  longint verdict_due[$];
+  int verdict_pass[$];
+
+  always @(negedge clk) begin
+    fchk_valid = 1'b0;
+    if (rst_n && verdict_due.size() != 0 && cycle >= verdict_due[0]) begin
+      int p;
+      p = verdict_pass.pop_front();
+      void'(verdict_due.pop_front());
+      fchk_valid = 1'b1;
+      fchk.id = PassIdW'(pass_id[p]);
+      fchk.fwd_fail = pass_fwd[p][0];
+      fchk.inv_fail = pass_inv[p][0];
+    end
+  end
+
+  // UPSETS
+  // One register bit of a chosen group is inverted for a chosen pass, by hierarchical name, at
+  // a falling edge, so the next rising edge sees the upset value.
+  localparam int NumUpsets = 24;
+  localparam string UpsetName[NumUpsets] = '{
+      "coefficient prefetch buffer",
+      "X operand, pipeline copy",
+      "X operand, check copy",
+      "H operand, pipeline copy",
+      "H operand, check copy",
+      "product, pipeline copy",
+      "Re Yp bit 10 in bin 37",
+      "Re Yc bit 17 in bin 37",
+      "Y output buffer",
+      "SUMX accumulator",
+      "SUMX accumulator copy",
+      "frame context NORM_M",
+      "check buffer word",
+      "peak search output",
+      "second peak search output",
+      "peak queue entry",
+      "refinement S(nc)",
+      "refinement S(nc - 1)",
+      "refinement neighbour copy",
+      "refinement phase of nc",
+      "refinement read data",
+      "result arithmetic amplitude",
+      "result output register",
+      "first run copy of CHI2"
+  };
+  int upset_group[MaxPasses];
+  bit upset_done[MaxPasses];
+  int upsets_seen;
+  int upsets_caught;
+  int upsets_next;
+
+  function automatic int msb_of(input logic [SumxW-1:0] value);
+    int position;
+    position = 0;
+    for (int i = 0; i < SumxW; i++) if (value[i]) position = i;
+    return position;
+  endfunction
+
+  // a pass is a target if its result is clean, unclamped and well above zero
+  function automatic bit upset_target(input int p);
+    return r_check[p] == 0 && r_nocoef[p] == 0 && r_amp[p] >= 1000 && r_amp[p] < 2147483647 &&
+        r_chi2[p] > 0 && r_chi2[p] < 64'd4294967295;
+  endfunction
+
+  task automatic apply_upset(input int p);
+    logic [PassIdW-1:0] id;
+    id = PassIdW'(pass_id[p]);
+    unique case (upset_group[p])
+      0: begin
+        if (dut.u_product.hdr_state_q == 2'd2 && !dut.u_product.first_q &&
+            dut.u_product.ctx_q[dut.u_product.wr_buf_q].id == id && dut.coef_valid &&
+            dut.u_product.m1_q.bin > BinW'(100) && dut.u_product.m1_q.id == id) begin
+          dut.u_fetch.u_prefetch.mem_q[dut.u_fetch.u_prefetch.rd_ptr_q][3] =
+              !dut.u_fetch.u_prefetch.mem_q[dut.u_fetch.u_prefetch.rd_ptr_q][3];
+          upset_done[p] = 1'b1;
+        end
+      end
+      1, 2, 3, 4: begin
+        if (dut.u_product.v1_q && dut.u_product.m1_q.id == id &&
+            dut.u_product.m1_q.bin == BinW'(37)) begin
+          if (upset_group[p] == 1) dut.u_product.x_re_q[18] = !dut.u_product.x_re_q[18];
+          if (upset_group[p] == 2) dut.u_product.xc_im_q[18] = !dut.u_product.xc_im_q[18];
+          if (upset_group[p] == 3) dut.u_product.h_re_q[14] = !dut.u_product.h_re_q[14];
+          if (upset_group[p] == 4) dut.u_product.hc_re_q[14] = !dut.u_product.hc_re_q[14];
+          upset_done[p] = 1'b1;
+        end
+      end
+      5: begin
+        if (dut.u_product.v2_q && dut.u_product.m2_q.id == id &&
+            dut.u_product.m2_q.bin == BinW'(37)) begin
+          dut.u_product.pr_rr_q[30] = !dut.u_product.pr_rr_q[30];
+          upset_done[p] = 1'b1;
+        end
+      end
+      6, 7: begin
+        if (dut.u_product.v4_q && dut.u_product.m4_q.id == id &&
+            dut.u_product.m4_q.bin == BinW'(37)) begin
+          if (upset_group[p] == 6) dut.u_product.yp_re_q[10] = !dut.u_product.yp_re_q[10];
+          else dut.u_product.yc_re_q[17] = !dut.u_product.yc_re_q[17];
+          upset_done[p] = 1'b1;
+        end
+      end
+      8: begin
+        if (ybin_valid && ybin.id == id && ybin.bin == BinW'(300)) begin
+          dut.u_product.u_out.mem_q[dut.u_product.u_out.rd_ptr_q][41] =
+              !dut.u_product.u_out.mem_q[dut.u_product.u_out.rd_ptr_q][41];
+          upset_done[p] = 1'b1;
+        end
+      end
+      9, 10: begin
+        if (dut.u_product.v4_q && dut.u_product.m4_q.id == id &&
+            dut.u_product.m4_q.bin == BinW'(300)) begin
+          if (upset_group[p] == 9) begin
+            dut.u_product.acc_q[msb_of(dut.u_product.acc_q)] = 1'b0;
+          end else begin
+            dut.u_product.acc_c_q[msb_of(dut.u_product.acc_c_q)] = 1'b0;
+          end
+          upset_done[p] = 1'b1;
+        end
+      end
+      11, 12: begin
+        for (int f = 0; f < 2; f++) begin
+          if (!upset_done[p] && dut.u_product.full_q[f] && dut.u_product.ctx_q[f].id == id) begin
+            if (upset_group[p] == 11) begin
+              dut.u_product.ctx_q[f].hdr.norm_m[20] = !dut.u_product.ctx_q[f].hdr.norm_m[20];
+            end else if (f == 0) begin
+              dut.g_buf[0].u_ram.u_model.flip_bit(200, 5);
+            end else begin
+              dut.g_buf[1].u_ram.u_model.flip_bit(200, 5);
+            end
+            upset_done[p] = 1'b1;
+          end
+        end
+      end
+      13: begin
+        if (dut.peak_valid && dut.peak.id == id) begin
+          dut.u_peak.peak_nc_o[4] = !dut.u_peak.peak_nc_o[4];
+          upset_done[p] = 1'b1;
+        end
+      end
+      14: begin
+        if (dut.peak_dup_valid && dut.peak_dup.id == id) begin
+          dut.u_peak_dup.peak_emax_o[0] = !dut.u_peak_dup.peak_emax_o[0];
+          upset_done[p] = 1'b1;
+        end
+      end
+      15: begin
+        if (dut.queued_valid && !dut.queued_ready && dut.queued.peak.id == id) begin
+          dut.u_peak_queue.mem_q[dut.u_peak_queue.rd_ptr_q][53] =
+              !dut.u_peak_queue.mem_q[dut.u_peak_queue.rd_ptr_q][53];
+          upset_done[p] = 1'b1;
+        end
+      end
+      16, 17, 18, 19, 20: begin
+        // the phase goes wrong from bin 3 on, the other upsets hit at bin 100
+        if (dut.u_refine.ctx_q.id == id && dut.u_refine.state_q == 3'd2 &&
+            dut.u_refine.bin_q == BinW'((upset_group[p] == 19) ? 3 : 100)) begin
+          if (upset_group[p] == 16) dut.u_refine.sum_q[1][45] = !dut.u_refine.sum_q[1][45];
+          if (upset_group[p] == 17) dut.u_refine.sum_q[0][45] = !dut.u_refine.sum_q[0][45];
+          if (upset_group[p] == 18) dut.u_refine.pair_sum_q[45] = !dut.u_refine.pair_sum_q[45];
+          if (upset_group[p] == 19) dut.u_refine.phase_q[1][9] = !dut.u_refine.phase_q[1][9];
+          if (upset_group[p] == 20) dut.u_refine.yc_re2_q[28] = !dut.u_refine.yc_re2_q[28];
+          upset_done[p] = 1'b1;
+        end
+      end
+      21: begin
+        if (dut.u_check.state_q == 3'd1 && dut.u_check.u_result.state_q == 4'd6 &&
+            dut.refined.ctx.id == id) begin
+          dut.u_check.u_result.amp_q[12] = !dut.u_check.u_result.amp_q[12];
+          upset_done[p] = 1'b1;
+        end
+      end
+      22: begin
+        if (dut.u_check.state_q == 3'd4 && dut.refined.ctx.id == id) begin
+          dut.u_check.u_result.res_o.chi2[3] = !dut.u_check.u_result.res_o.chi2[3];
+          upset_done[p] = 1'b1;
+        end
+      end
+      default: begin
+        if (dut.u_check.state_q == 3'd3 && dut.refined.ctx.id == id) begin
+          dut.u_check.first_chi2_q[2] = !dut.u_check.first_chi2_q[2];
+          upset_done[p] = 1'b1;
+        end
+      end
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < num_passes; p++) begin
+        if (upset_group[p] >= 0 && !upset_done[p] && p < passes_issued && p >= results) begin
+          apply_upset(p);
+        end
+      end
     end
   end
 
@@ -426,6 +660,8 @@ module tb_of;
         @(negedge clk);
       end
       ysmp_valid = 1'b0;
+      verdict_due.push_back(cycle + longint'($urandom_range(VerdictLag)));
+      verdict_pass.push_back(p);
       // the window may change between frames, never inside one
       delay_min  = DelayW11'($urandom_range(2047));
       delay_max  = DelayW11'($urandom_range(2047));
@@ -433,6 +669,10 @@ module tb_of;
   endtask
 
   task automatic idle_inputs();
+    fchk_valid = 1'b0;
+    fchk = '0;
+    verdict_due.delete();
+    verdict_pass.delete();
     pass_valid = 1'b0;
     pass = '0;
     xbin_valid = 1'b0;
@@ -454,7 +694,21 @@ module tb_of;
     result_latency_max = 0;
     arith_max = 0;
     refine_max = 0;
-    for (int p = 0; p < MaxPasses; p++) ybin_frame_done[p] = 0;
+    for (int p = 0; p < MaxPasses; p++) begin
+      ybin_frame_done[p] = 0;
+      upset_group[p] = -1;
+      upset_done[p] = 1'b0;
+    end
+  endtask
+
+  // the next groups go to the next target passes of a run
+  task automatic plan_upsets();
+    for (int p = 0; p < num_passes; p++) begin
+      if (upsets_next < NumUpsets && upset_target(p)) begin
+        upset_group[p] = upsets_next;
+        upsets_next++;
+      end
+    end
   endtask
 
   // one run of every pass, starting in the first cycle after reset ends
@@ -485,8 +739,8 @@ module tb_of;
              name, cycle - start, results, max_in_flight, frame_span_min + 1, frame_span_max + 1);
     $display("%s: result at most %0d cycles after the last inverse output,", name,
              result_latency_max);
-    $display("%s: refinement at most %0d cycles, result arithmetic at most %0d cycles", name,
-             refine_max, arith_max);
+    $display("%s: refinement at most %0d cycles, result arithmetic and checks at most %0d cycles",
+             name, refine_max, arith_max);
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -648,6 +902,22 @@ module tb_of;
     end
     if (frame_span_max + 1 != NumBins) begin
       $display("ERROR: a frame took %0d cycles at full rate", frame_span_max + 1);
+      errors++;
+    end
+
+    // upsets, one per target pass, until every group has had one
+    upsets_seen = 0;
+    upsets_caught = 0;
+    upsets_next = 0;
+    for (int round = 1; upsets_next < NumUpsets && round <= 4; round++) begin
+      reset_dut(3);
+      plan_upsets();
+      run_all($sformatf("upset round %0d", round));
+    end
+    $display("upsets: %0d groups, %0d upsets applied, %0d caught", NumUpsets, upsets_seen,
+             upsets_caught);
+    if (upsets_next != NumUpsets || upsets_seen != NumUpsets) begin
+      $display("ERROR: %0d of %0d upset groups were tried", upsets_seen, NumUpsets);
       errors++;
     end
 
