@@ -145,3 +145,29 @@ the test plan.
      - The class is "not valid" whenever the classifier set is degraded, including when the
        error is found during that event's own inference.
      - not built (classifier)
+   * - R6
+     - A re-run can start only after the failed pass's result, a full pass latency after it
+       entered the pipeline, and up to three further passes are issued ahead of it. One
+       channel on an idle pipeline finishes after 114 periods against 60 + 20 charged, and an
+       event at the edge of its reserve loses its correctly re-run channel to an overrun.
+     - serious
+     - A re-run is charged RETRY = FIRST_PASS + 3 PASS. The admission compare keeps RETRY in
+       reserve, ``W`` counts it from the failure until the re-run's result, and the charge
+       claim allows ``C + r RETRY`` for ``r`` re-runs.
+     - unit test of lh_sched (re-runs at realistic pass latencies near the charge bound)
+   * - R7
+     - With two reorder buffers the note claimed that holds of ``xbin_ready`` under about
+       1,390 cycles per frame leave the rhythm unchanged, but the inverse frame's turn at the
+       input leaves only about 350 cycles, so three holds of 1,000 cycles in one event exceed
+       its charge slack.
+     - minor
+     - The transform note gives the real tolerance. The filter holds ready for at most a few
+       cycles per frame, so no charge is missed in operation.
+     - ``unit-fft`` (rhythm figures)
+   * - R8
+     - The plan still described one reorder buffer, a first pass of about 5,900 cycles and an
+       unspecified retry timing.
+     - minor
+     - The specification's sections Admission, Passes and Throughput and the transform note
+       describe two reorder buffers, the measured first pass and the retry rules.
+     - document change

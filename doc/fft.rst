@@ -175,9 +175,11 @@ no bin is written to a buffer the split still holds.
 
 In steady state a forward frame starts right after the previous one is complete in its buffer,
 which gives 2,421 cycles per pass (1,024 input cycles and the pipeline latency). The split of a
-frame starts when the frame is complete and must finish before the forward frame after next
-is admitted, 2,421 cycles later. Holds of ``xbin_ready_i`` that total less than about 1,390
-cycles in one frame therefore leave the rhythm unchanged.
+frame starts when the frame is complete. A hold of ``xbin_ready_i`` delays the product and so
+the inverse frame, whose turn at the input ends about 350 cycles before the forward frame after
+next is due. Holds that total less than about 350 cycles in one frame leave the rhythm
+unchanged, and a longer hold delays every later pass by its excess. ``lh_of`` holds ready for
+at most a few cycles per frame.
 
 Accuracy
 --------
