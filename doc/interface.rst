@@ -234,19 +234,22 @@ an event arriving in period ``now`` with ``k`` enabled channels (``CH_EN`` at ar
            = FIRST_PASS + (k - 1) * PASS        otherwise
    start   = max(B, T + 1537)
    finish  = start + C
-   admit   = (finish + PASS < T + 3584) and (the queue has a free entry)
+   admit   = (finish + RETRY < T + 3584) and (the queue has a free entry)
    if admit: B = finish
 
-with ``FIRST_PASS = 60`` and ``PASS = 20`` sample periods. These are the design's worst-case
-times: an event started in period ``s`` with ``k`` passes and no retry delivers its last channel
-result before period ``max(s, f) + C`` ends, where ``f`` is the period in which the previous
-event delivered its last result. The extra ``PASS`` in the compare is the reserve for one
-retry. In every period, before any arrival of that period is judged, ``B`` is raised to
-``now + W`` if that is later, where ``W`` is the sum of the charges of the passes not yet issued
-(``FIRST_PASS`` for an event's first pass, ``PASS`` for the others). When the pipeline keeps
-its worst-case times this never changes ``B``. When the output is backpressured and the passes
-stall, it pushes the prediction later, so arrivals are refused only when their deadline is
-really at risk.
+with ``FIRST_PASS = 60``, ``PASS = 20`` and ``RETRY = FIRST_PASS + 3 * PASS = 120`` sample
+periods. These are the design's worst-case times: an event started in period ``s`` with ``k``
+passes and ``r`` re-runs delivers its last channel result before period
+``max(s, f) + C + r * RETRY`` ends, where ``f`` is the period in which the previous event
+delivered its last result. ``RETRY`` in the compare is the reserve for one re-run. A re-run
+costs more than a pass because it is issued only once the failed result is known, a full pass
+latency after the first run, and by then up to three further passes of its own event or the
+next have been issued. In every period, before any arrival of that period is judged, ``B`` is
+raised to ``now + W`` if that is later, where ``W`` is the sum of the charges of the passes not
+yet issued (``FIRST_PASS`` for an event's first pass, ``PASS`` for the others) and of the
+re-runs in progress (see Passes). When the pipeline keeps its worst-case times this never
+changes ``B``. When the output is backpressured and the passes stall, it pushes the prediction
+later, so arrivals are refused only when their deadline is really at risk.
 
 The queue has 16 entries. An admitted event takes one from arrival until its record is handed
 to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
@@ -255,7 +258,9 @@ trigger. If the queue is empty, the refusal takes an entry of its own that holds
 
 The head event starts once period ``T + 1537`` has opened and the previous event has issued
 all its passes. At start the deadline is checked again: if ``now + C >= T + 3584`` the event is
-not processed and becomes an overflow record with reason "late".
+not processed and becomes an overflow record with reason "late". This check leaves out the
+re-run reserve, so a re-run of an event that started close to its deadline can still be cut
+short by a lock overrun, and its channel then carries the overrun flag.
 
 Pile-up
 ~~~~~~~
@@ -292,9 +297,10 @@ goes ahead of the next set hold and of the next event start, so it can fall betw
 remaining passes of its own event or between those of the next event. Channel results
 therefore complete out of channel order, and records still leave in sequence order. A
 re-run channel carries the "retried" flag and the AMP, CHI2, DELAY, BASELINE, saturated and
-uncorrectable values of its second run, with "check failed" if that run fails too. While a
-re-run waits or runs before the ring takes it, it counts ``PASS`` in ``W``. An overrun of the
-event drops a waiting re-run, and its channel carries only the overrun flag. CNT_RETRY counts
+uncorrectable values of its second run, with "check failed" if that run fails too. A re-run
+counts ``RETRY`` in ``W`` from the arrival of the failed result until its own result arrives,
+whether it waits, is offered or runs. An overrun of the event drops a waiting re-run, which
+then stops counting, and its channel carries only the overrun flag. CNT_RETRY counts
 the re-runs taken by the ring, and CNT_CHECK_FAIL every failed result that arrives while its
 channel still waits for it, first runs and re-runs alike.
 
@@ -1163,4 +1169,7 @@ Throughput
 
 One pipeline serves every pass. The target is at most 40,000 cycles for a 12-channel event
 without retries, from the first window read to the last channel result (register
-EVENT_CYCLES).
+EVENT_CYCLES). The transform keeps two reorder buffers, so a forward frame can be admitted while
+the split still reads the previous one. A pass on an idle pipeline delivers its result within
+the charge ``FIRST_PASS`` of section Admission, and each further pass of a steady stream within
+``PASS`` of the one before.

@@ -11,10 +11,11 @@ Normal operation
 ----------------
 
 We register every event with its charge ``C``, ``T + 1537``, ``T + 1537 + C`` and the latest
-start that still meets the deadline with the retry reserve. In the next cycle all compares
-against ``B`` and the raised value run in parallel and a multiplexer picks the outcome, so the
-admission path is one subtract deep. An admitted event takes the tail entry. A refused one joins
-the run of the last entry, or takes a run-only entry when the queue is empty.
+start that still meets the deadline with the re-run reserve ``RETRY``. In the next cycle all
+compares against ``B`` and the raised value run in parallel and a multiplexer picks the
+outcome, so the admission path is one subtract deep. An admitted event takes the tail entry.
+A refused one joins the run of the last entry, or takes a run-only entry when the queue is
+empty.
 
 Starts are tried once per period. The compares against ``now`` are registered in the cycle
 ``period_start_i`` is high and the event at the start pointer starts in the following cycle if
@@ -41,10 +42,14 @@ its own event or between the passes of the next one. The re-run reuses the id, c
 ``T`` of the first run, and its stat and result replace those of the first run. A second
 failure is final with "check failed" and the second run's values.
 
-A retry is charged like any other pass. While one waits or is offered it adds ``PASS`` to the
-work ``W`` of the raise, so that later arrivals see the delay it causes. ``retry_o`` pulses in
-the cycle after a re-run pass is taken, and ``check_fail_o`` in the cycle after every failed
-result that is not dropped. ``lh_out`` counts them in CNT_RETRY and CNT_CHECK_FAIL.
+A re-run is charged ``RETRY`` (120 periods, ``FIRST_PASS + 3 * PASS``). It can be issued only
+once the failed result is in, a full pass latency after the first run, and by then the
+dispatcher may have issued further passes on the three other pass ids. It therefore adds
+``RETRY`` to the work ``W`` of the raise from the failure until its own result, also while the
+ring runs it, so that later arrivals see the delay it causes. The dispatcher counts the ids that are
+busy with a second run and multiplies by ``RETRY``. ``retry_o`` pulses in the cycle after a
+re-run pass is taken, and ``check_fail_o`` in the cycle after every failed result that is not
+dropped. ``lh_out`` counts them in CNT_RETRY and CNT_CHECK_FAIL.
 
 An overrun of the event drops a waiting re-run at once, frees its id and gives its hold back,
 and the channel carries only the overrun flag. A re-run already offered stays valid until the
@@ -82,7 +87,8 @@ The testbench reference follows these rules, which the specification leaves open
        with the lowest id, and offers it in the next cycle. No hold is asked for and no event
        starts while a retry waits or is offered.
    * - Raise with retries
-     - ``W`` also counts ``PASS`` for every retry that waits or is offered in cycle ``p``.
+     - ``W`` also counts ``RETRY`` for every re-run whose failed first result arrived before
+       ``p`` and whose own result did not, unless an overrun dropped it before ``p``.
    * - Pile-up
      - A mark or trigger arriving in cycle ``a`` flags every queued event whose descriptor was
        not offered by ``a + 1``. The latest pulse register keeps the largest index seen.
@@ -102,7 +108,7 @@ An overrun channel carries only the overrun flag and zero values, and later stat
 of its pass are dropped. ``EVENT_CYCLES`` is the number of cycles from the first pass taken to
 the cycle in which the last channel turned final, retries included. It is updated two cycles
 later. An assertion checks the charge claim of the specification: the last channel of an event
-turns final by the end of period ``max(s, f) + C + r * PASS``, with ``s`` its start period,
+turns final by the end of period ``max(s, f) + C + r * RETRY``, with ``s`` its start period,
 ``f`` the period in which the previous event finished and ``r`` the number of its channels
 that were retried.
 
@@ -114,7 +120,11 @@ responders and a backpressuring record sink, at 64 cycles per period, and logs e
 ``check.py`` replays the log through a reference of the rules above and compares every
 descriptor field, hold, pass, retry offer, release, lock value, counter pulse, ``seq_next_o``
 and ``EVENT_CYCLES``. It also requires every hold request and retry offer in the exact cycle
-the rules give, and an empty queue before the resets at the end.
+the rules give, and an empty queue before the resets at the end. It checks the charge claim
+of every event that issued a pass and prints the smallest margin, with and without re-runs.
+The run fails if it has no arrival refused by the re-run reserve alone, no admission one
+period inside the reserve, no refusal exactly at it, or no retried event that ends later than
+``C + r * PASS`` would allow.
 
 The scenarios cover refusal runs, back-to-back arrivals, a full queue with one channel every
 90 periods, late starts under a stalled output, pile-up on both window edges and out of order,
@@ -130,6 +140,13 @@ results and 2% of the stats at random. The retry scenarios add:
   review case DR11), and an overrun in the cycle of the failed result;
 * a failed result one cycle before, at and after the cycle in which the next event may start;
 * a waiting retry whose charge makes the raise refuse a marginal arrival;
+* pass latencies close to the charges, halved for 64 cycles per period, with the ring taking
+  a pass at most every 1,211 cycles and each result 3,642 cycles after the take. A failed
+  single channel on an idle pipeline ends 114 periods after its start. The last pass of a
+  twelve-channel event fails while the next event issues, and the event ends 60 periods inside
+  its claim and 40 periods after ``C + PASS``. Arrivals land one period inside the reserve,
+  7 periods beyond it and exactly on it, and one is refused only because a re-run that the
+  ring has taken still counts in ``W``. Any overrun in this scenario is an error;
 * frequent failures with the record output taking one cycle in seven;
 * a reset while a retry waits.
 

@@ -27,8 +27,9 @@ Unit tests
        with its cancelled write-backs.
    * - ``unit-sched``
      - Admission arithmetic, refusal runs, a full queue with one channel enabled, late starts
-       under a stalled output, pile-up before and after T, set holds, overrun, sequence
-       continuity and reset in mid-traffic.
+       under a stalled output, pile-up before and after T, set holds, overrun, retries and
+       their charges at pass latencies close to the charges, sequence continuity and reset in
+       mid-traffic.
    * - ``unit-fft``
      - Bit-exact forward and inverse transforms with exponents against a NumPy model of the
        specified arithmetic, the error against ``numpy.fft`` within the block-floating-point

@@ -18,6 +18,7 @@ START_LAG = 1537
 DEADLINE_LAG = 3584
 FIRST_PASS = 60
 PASS = 20
+RETRY = 120  # reserve for one re-run, FIRST_PASS + 3 * PASS
 QUEUE_DEPTH = 16
 FFT_N = 1024
 NUM_BINS = 1025
@@ -1009,9 +1010,9 @@ def schedule(seg, arrivals, timeline, disturbed):
         start_hi = max(busy_hi, trig.t + START_LAG)
         entries_lo = sum(1 for ev, sure in queued if sure and ev.emit_lo > now)
         entries_hi = len(queued)
-        admit_best = start_lo + trig.charge + PASS < trig.t + DEADLINE_LAG \
+        admit_best = start_lo + trig.charge + RETRY < trig.t + DEADLINE_LAG \
             and entries_lo < QUEUE_DEPTH
-        admit_worst = start_hi + trig.charge + PASS < trig.t + DEADLINE_LAG \
+        admit_worst = start_hi + trig.charge + RETRY < trig.t + DEADLINE_LAG \
             and entries_hi < QUEUE_DEPTH
         if admit_best != admit_worst or start_lo != start_hi:
             note_uncertain(trig, 'admission depends on timing the specification leaves open')

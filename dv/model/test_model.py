@@ -360,17 +360,17 @@ def admission_and_runs():
     arrivals = [lm.Arrival(t + 40, 'event', t, 1, 1000 + t) for t in times]
     triggers = lm.schedule(seg, arrivals, tl, [])
 
-    # 12 channels charge 280 periods against a deadline of T + 3584 with one PASS in reserve
+    # 12 channels charge 280 periods against a deadline of T + 3584 with RETRY in reserve
     b = 0
     want = []
     for t in times:
         start = max(b, t + 1537)
-        ok = start + 280 + 20 < t + 3584
+        ok = start + 280 + 120 < t + 3584
         want.append(ok)
         if ok:
             b = start + 280
     assert [t.admitted for t in triggers] == want
-    assert want.count(False) == 4 and want[-1]
+    assert want.count(False) == 5 and want[-1]
 
     refused = [t for t in triggers if not t.admitted]
     assert refused[0].run_index == 0 and refused[0].run_first is refused[0]

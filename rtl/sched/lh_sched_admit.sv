@@ -17,7 +17,7 @@ module lh_sched_admit
     input  logic                    mark_valid_i,
     input  lh_mark_t                mark_i,
     input  logic                    queue_free_i,     // an entry can be allocated
-    input  logic      [  WorkW-1:0] active_charge_i,  // unissued passes of the started event
+    input  logic      [  WorkW-1:0] active_charge_i,  // unissued passes and re-runs in flight
     input  logic                    leave_valid_i,    // an event leaves the waiting set
     input  logic      [  WorkW-1:0] leave_charge_i,
     output logic                    arr_valid_o,
@@ -79,7 +79,7 @@ module lh_sched_admit
         charge_q <= charge;
         start_min_q <= evt_i.t + SidxW'(StartLag);
         start_min_fin_q <= evt_i.t + SidxW'(StartLag) + SidxW'(charge);
-        limit_q <= evt_i.t + SidxW'(DeadlineLag - PassPeriods) - SidxW'(charge);
+        limit_q <= evt_i.t + SidxW'(DeadlineLag - RetryPeriods) - SidxW'(charge);
         win_lo_q <= evt_i.t - SidxW'(WinPre);
         probe_high_q <= evt_i.t + SidxW'(WinPre);
       end

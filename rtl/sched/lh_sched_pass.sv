@@ -116,6 +116,7 @@ module lh_sched_pass
   logic retry_accept;
   logic event_active;
   logic [PassIdW:0] retry_count;
+  logic [PassIdW:0] rerun_count;
 
   always_comb begin
     next_ch = '0;
@@ -147,8 +148,10 @@ module lh_sched_pass
 
   always_comb begin
     retry_count = (PassIdW + 1)'(state_q == DispRetry);
+    rerun_count = '0;
     for (int i = 0; i < NumIds; i++) begin
       retry_count = retry_count + (PassIdW + 1)'(id_retry_q[i]);
+      rerun_count = rerun_count + (PassIdW + 1)'(id_busy_q[i] && id_rerun_q[i]);
     end
   end
 
@@ -170,7 +173,9 @@ module lh_sched_pass
       '{id: retry_id_q, ch: retry_ch_q, t: retry_t_q} :
       '{id: id_q, ch: ch_q, t: t_q};
   assign idle_o = (state_q == DispIdle) && (id_retry_q == '0);
-  assign active_charge_o = charge_q + WorkW'(retry_count) * WorkW'(PassPeriods);
+  // A re-run is charged from its failed first result until its own result, because it enters
+  // behind the passes issued meanwhile and then takes a full pass latency.
+  assign active_charge_o = charge_q + WorkW'(rerun_count) * WorkW'(RetryPeriods);
 
   always_comb begin
     state_d  = state_q;
@@ -662,11 +667,11 @@ module lh_sched_pass
   `LH_COVER(PassRetryCancelled, cancel != '0, clk_i, rst_ni)
   for (genvar s = 0; s < NumSlots; s++) begin : g_charge_check
     // The last result must come by the end of period max(start, previous finish) + C, plus
-    // one further pass charge for every retry of the event.
+    // one re-run charge for every retry of the event.
     `LH_ASSERT(PassWithinCharge,
                (done_rise[s] && stamped_q[s]) |->
                ((now_prev_q - charge_base[s]) <=
-                SidxW'(slot_charge_q[s]) + SidxW'(slot_retries_q[s]) * SidxW'(PassPeriods)),
+                SidxW'(slot_charge_q[s]) + SidxW'(slot_retries_q[s]) * SidxW'(RetryPeriods)),
                clk_i, rst_ni)
   end
 

@@ -15,6 +15,7 @@ WIN_PRE = 512
 WIN_LEN = 2048
 FIRST_PASS = 60
 PASS = 20
+RETRY = 120
 CLASS_INVALID = 15
 REC_EVENT = 1
 REC_OVERFLOW = 2
@@ -85,6 +86,8 @@ class Event:
         self.channels = [Channel() for _ in range(NUM_CH)]
         self.first_accept = None
         self.done_cycle = None
+        self.start_period = None
+        self.retried = 0
 
     def finished(self):
         if self.late or self.overrun_all:
@@ -168,6 +171,7 @@ class Checker:
         self.pulses_due = {"RT": [], "CF": []}
         self.hold_due = None  # cycle of the next hold request of an idle dispatcher
         self.pick_due = None  # (cycle, ids) of the next retry offer
+        self.last_done_period = 0
 
     # LOOKUPS
     def queued_events(self):
@@ -180,7 +184,7 @@ class Checker:
         return None
 
     def work(self):
-        return self.pending + self.active_charge + PASS * len(self.retries)
+        return self.pending + self.active_charge + RETRY * len(self.reruns)
 
     def retry_blocks(self, cycle):
         self.retry_log = [r for r in self.retry_log
@@ -292,12 +296,19 @@ class Checker:
         start_min = (t + START_LAG) & MASK32
         start = self.busy if sdiff(self.busy, start_min) >= 0 else start_min
         finish = (start + event.charge) & MASK32
-        deadline_ok = sdiff(finish + PASS, t + DEADLINE_LAG) < 0
+        overshoot = sdiff(finish + RETRY, t + DEADLINE_LAG)
+        deadline_ok = overshoot < 0
         admit = deadline_ok and len(self.entries) < QUEUE_DEPTH
         if not deadline_ok:
             self.counts["refused_deadline"] += 1
+            if sdiff(finish + PASS, t + DEADLINE_LAG) < 0:
+                self.counts["refused_by_reserve"] += 1
+            if overshoot == 0:
+                self.counts["refused_at_reserve_edge"] += 1
         elif not admit:
             self.counts["refused_full"] += 1
+        elif overshoot == -1:
+            self.counts["admitted_at_reserve_edge"] += 1
         own_pileup = self.latest is not None and in_window(self.latest, t)
         self.probe(cycle, t)
         if admit:
@@ -354,6 +365,7 @@ class Checker:
             event.late = True
             return
         event.started = True
+        event.start_period = self.now
         self.slot_event[free[0]] = event
         if event.ch_en:
             self.active = event
@@ -382,6 +394,25 @@ class Checker:
             event.done_cycle = cycle
             if event.first_accept is not None:
                 self.cycles_due.append((cycle + 2, cycle - event.first_accept))
+                self.check_claim(event, cycle)
+
+    def check_claim(self, event, cycle):
+        """The last result comes before period max(s, f) + C + r * RETRY ends."""
+        if sdiff(event.start_period, self.last_done_period) < 0:
+            base = self.last_done_period
+        else:
+            base = event.start_period
+        used = sdiff(self.now, base)
+        allowed = event.charge + event.retried * RETRY
+        if used > allowed:
+            self.error(cycle, f"event {event.seq} ended {used} periods after its base, "
+                       f"{allowed} allowed")
+        margin = allowed - used
+        key = "claim_margin_min_retried" if event.retried else "claim_margin_min"
+        self.counts[key] = min(self.counts.get(key, margin), margin)
+        if event.retried and used > event.charge + event.retried * PASS:
+            self.counts["claims_beyond_pass_reserve"] += 1
+        self.last_done_period = self.now
 
     def on_hold_request(self, cycle, channel):
         if self.active is None or self.stopped:
@@ -494,6 +525,7 @@ class Checker:
             retry = Retry(pid, event, channel, cycle)
             self.retries[pid] = retry
             self.retry_log.append(retry)
+            event.retried += 1
             ch.flags |= FLAG_RETRIED
             self.counts["retries"] += 1
             return
@@ -817,6 +849,11 @@ def main():
     if checker.counts["records"] == 0:
         print("FAIL: no records checked")
         sys.exit(1)
+    for needed in ("refused_by_reserve", "refused_at_reserve_edge", "admitted_at_reserve_edge",
+                   "claims_beyond_pass_reserve"):
+        if checker.counts[needed] == 0:
+            print(f"FAIL: no case of {needed}")
+            sys.exit(1)
     print("PASS")
 
 

@@ -147,7 +147,8 @@ def refusals(s, base):
 def queue_full(s, base):
     """One channel enabled and a trigger every 90 periods keeps the queue full."""
     s.add(s.cycle(base), "ready", 100)
-    # The filter here is slower than the pass charge, so a retry would break the charge claim.
+    # The filter here is slower than the pass charge, and failures stay off so that only the
+    # queue limit decides.
     s.add(s.cycle(base), "failrate", 0, 0)
     s.add(s.cycle(base), "filter", 2000, 3000)
     period = base + 100
@@ -301,7 +302,7 @@ def retry_start_race(s, base):
 
 
 def retry_charge(s, base):
-    """A waiting retry adds one pass charge to the raise, which refuses a marginal arrival."""
+    """A waiting retry adds its charge to the raise, which refuses a marginal arrival."""
     s.add(s.cycle(base), "ready", 100)
     s.add(s.cycle(base), "failrate", 0, 0)
     s.add(s.cycle(base), "ring", 4, 4, 20, 20)
@@ -310,16 +311,57 @@ def retry_charge(s, base):
     t = s.trigger(period, lag=16)
     s.add(s.cycle(period), "fail", t, 0, 0b0001)
     # Channel 0 fails at once, and its retry waits behind channel 1, which the ring takes only
-    # after 6,000 cycles. From period T + 1538 on, W is 240 with the retry, so the raise at
-    # T + 1617 gives B = T + 1857. An event with T - 1440 and twelve channels then misses its
-    # deadline by 13 periods, and would be admitted without the retry's charge.
+    # after 6,000 cycles. From period T + 1538 on, W is 220 + 120 with the retry, so the raise
+    # at T + 1617 gives B = T + 1957. An event with T - 1232 and twelve channels then overshoots
+    # the reserve by 5 periods, and would be admitted without the retry's charge.
     opened = s.cycle(t + 1537)
     s.add(opened + 9, "ring", 6000, 6000, 20, 20)
     s.add(opened + 6012, "ring", 4, 40, 20, 200)
     s.add(opened + 6012, "filter", 20, 400)
-    s.event(t + 1617, t - 1440, offset=10)
+    s.event(t + 1617, t - 1232, offset=10)
     s.add(s.cycle(t + 2000), "failrate", 3, 2)
     return t + 4000
+
+
+def retry_latency(s, base):
+    """Re-runs under pass latencies close to the charges, and arrivals at the re-run reserve."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # Every event here meets its deadline, so an overrun is an error.
+    s.add(s.cycle(base), "noovr", 1)
+    # The chip's pass latencies halved for 64 cycles per period. The ring takes a pass at most
+    # once every 1,211 cycles and a result comes 3,642 cycles after the take, so a first pass
+    # on an idle pipeline ends about 3,650 cycles after its start.
+    s.add(s.cycle(base), "gap", 1211)
+    s.add(s.cycle(base), "ring", 4, 4, 1000, 1000)
+    s.add(s.cycle(base), "filter", 2642, 2642)
+    # one channel on an idle pipeline, whose re-run ends about 114 periods after the start
+    t = s.trigger(base + 100, lag=16, ch_en=0x001)
+    s.add(s.cycle(base + 100), "fail", t, 0, 0b0001)
+    # Arrivals in period n with B = n. X and Y are admitted with one period to spare, and Z1
+    # overshoots the reserve by 7 periods. In period n + 1 the raise gives B = n + 561, and Z2
+    # meets the deadline exactly, which the strict compare refuses. PASS as the reserve would
+    # have admitted both Z1 and Z2.
+    n = (base + 2000) // 8 * 8 + 7
+    x = n - 3183
+    s.event(n, x, offset=10)
+    s.event(n, n - 2903, offset=12)
+    s.event(n, n - 2631, offset=14)
+    s.event(n + 1, n - 2623, offset=10)
+    # The last pass of X fails while Y issues. X11 keeps its pass id, so the re-run goes in
+    # behind Y's third pass, and X ends about 340 periods after its start. That is 60 inside
+    # its claim and before its deadline, where PASS as the re-run charge would allow 300.
+    s.add(s.cycle(n), "fail", x, 11, 0b0001)
+    # From the take of the re-run until Y's fourth pass, W is 180 + 120, so B reaches n + 603.
+    # A one-channel arrival with T = n - 2807 then overshoots the reserve by 6 periods. It
+    # would be admitted if the re-run stopped counting once the ring took it (B = n + 584).
+    s.event(n + 331, n - 2807, ch_en=0x001, offset=10)
+    s.add(s.cycle(n + 800), "noovr", 0)
+    s.add(s.cycle(n + 800), "gap", 0)
+    s.add(s.cycle(n + 800), "ring", 4, 40, 20, 200)
+    s.add(s.cycle(n + 800), "filter", 20, 400)
+    s.add(s.cycle(n + 800), "failrate", 3, 2)
+    return n + 1200
 
 
 def retry_backpressure(s, base):
@@ -403,8 +445,8 @@ def main():
     base = 0
     for scenario in (basic, pileup, join_race, store, refusals, queue_full, stalled_output,
                      overrun, retry_positions, retry_next_event, retry_overrun,
-                     retry_start_race, retry_charge, retry_backpressure, random_mix, drained,
-                     retry_reset):
+                     retry_start_race, retry_charge, retry_backpressure, random_mix,
+                     retry_latency, drained, retry_reset):
         base = scenario(s, base)
     base = reset_mid_traffic(s, base)
     s.add(s.cycle(base), "end")

@@ -113,6 +113,9 @@ module tb_sched;
   int result_min = 20;
   int result_max = 400;
   int accept_wait = -1;
+  int ring_gap = 0;  // least cycles between two passes taken by the ring
+  longint last_take_at = 0;
+  logic overrun_forbidden = 1'b0;
   longint last_stat_at = 0;
   longint last_result_at = 0;
   logic hold_pending = 1'b0;
@@ -212,6 +215,8 @@ module tb_sched;
         result_min = int'(arg[0]);
         result_max = int'(arg[1]);
       end
+      "gap": ring_gap = int'(arg[0]);
+      "noovr": overrun_forbidden = arg[0][0];
       "fail": fail_mask[longint'(arg[0])*16+arg[1]] = int'(arg[2]);
       "failrate": begin
         result_fail_percent = int'(arg[0]);
@@ -377,6 +382,9 @@ module tb_sched;
       if (pass_valid) begin
         if (accept_wait < 0) begin
           accept_wait = rand_between(accept_min, accept_max);
+          if (last_take_at + ring_gap > cycle + accept_wait) begin
+            accept_wait = int'(last_take_at + ring_gap - cycle);
+          end
         end
         if (accept_wait == 0) begin
           pass_ready  = 1'b1;
@@ -387,6 +395,7 @@ module tb_sched;
           end
           id_flight[pass.id] = 1'b1;
           offer_open = 1'b0;
+          last_take_at = cycle;
           fail_key = longint'(pass.t) * 16 + longint'(pass.ch);
           fail_run = fail_runs.exists(fail_key) ? fail_runs[fail_key] : 0;
           fail_runs[fail_key] = fail_run + 1;
@@ -462,6 +471,10 @@ module tb_sched;
       end
       if (overrun) begin
         $fwrite(log_fd, "%0d OV\n", cycle);
+        if (overrun_forbidden) begin
+          $display("ERROR overrun in cycle %0d where every deadline must be met", cycle);
+          errors++;
+        end
       end
 
       // ARRIVALS
