@@ -155,5 +155,5 @@ Pass timing
 The forward frame of channel ``c+1`` overlaps the product and inverse of channel ``c``. The
 pipeline gives an inverse frame priority at its input, and a forward frame starts only when
 1,024 free input cycles are ahead of it. The admission charges of the specification
-(``FIRST_PASS`` 60 and ``PASS`` 20 sample periods) must hold for the worst case of this
-schedule, and ``lh_sched`` asserts it.
+(``FIRST_PASS`` 60 and ``PASS`` 20 sample periods, and ``RETRY`` 120 for a re-run) must hold
+for the worst case of this schedule, and ``lh_sched`` asserts it.
