@@ -529,7 +529,8 @@ Unused bits are zero. ``CH_FLAGS`` bits:
      - Set when
    * - 0
      - no coefficients
-     - the set was not valid at the pass's issue; no pass ran
+     - the set was not valid at the pass's issue, so no pass ran, or the pass read an
+       uncorrectable coefficient word
    * - 1
      - degraded
      - the set was degraded (uncorrectable word or CRC mismatch) when held or during the pass
@@ -552,9 +553,11 @@ Unused bits are zero. ``CH_FLAGS`` bits:
      - disabled
      - the channel was not enabled when the event arrived
 
-A channel with flag 0, 4 or 7 has AMP, CHI2, DELAY and BASELINE zero, and the saturated flag
-is only set by a pass. CLASS is always 15 in -R, and
-in -C until the classifier is built.
+A channel with flag 4 or 7, or with flag 0 and no pass, has AMP, CHI2, DELAY and BASELINE
+zero, and the saturated flag is only set by a pass. A pass that reads an uncorrectable
+coefficient word also reports flag 0, with AMP, CHI2 and DELAY zero and its own BASELINE. The
+read marks the set degraded unless the set is loading, so such a channel normally carries
+flag 1 as well. CLASS is always 15 in -R.
 
 Overflow record
 ~~~~~~~~~~~~~~~
@@ -808,6 +811,17 @@ read as zero.
      - RO
      - 0
      - 3:0: entries held. 31:16: LOST, entries lost to a full log
+   * - 0x348
+     - RING_ERRLOG_DATA
+     - RO
+     - 0
+     - 31: entry present. 29:28: READER (1 window, 2 baseline, 3 scrub). 19:16: CHANNEL.
+       9:0: WORD. A read removes the entry it returns
+   * - 0x34C
+     - RING_ERRLOG_STATUS
+     - RO
+     - 0
+     - 3:0: entries held. 31:16: LOST, entries lost to a full log
 
 Counters wrap. CNT_CS_COR counts reads that corrected a word, so a word read twice before its
 write-back counts twice. CNT_CS_UNC counts reads of uncorrectable words, including every walk
@@ -826,6 +840,18 @@ returns, and if it meets a read verdict it waits until the first cycle without o
 ERRLOG_DATA returns the oldest entry and removes it. An entry that finds eight entries held, even
 in the cycle of such a read, is lost and counted in LOST, and so is a CRC entry that meets a
 read verdict while an earlier CRC entry still waits. LOST saturates at 65,535.
+
+The rings keep a second log of eight entries, for double errors. Every ring read that finds a
+double error adds an entry with its channel, its word address (``(s >> 2) mod 1024``) and the
+reader that issued it: the window read of a pass, the baseline pre-read of a pass, or the scrub.
+A baseline word is read by both readers of a pass and so adds two entries, and a re-run adds its
+own. The scrub adds an entry at every visit that finds the word still bad, as CNT_RING_UNC
+counts it, until the writer replaces the word. An entry is added at the end of the third cycle
+after the grant of its read and is readable from the fourth. The entries of one cycle are added in the order window, baseline, scrub. An entry that
+finds eight entries held, counted before a read of RING_ERRLOG_DATA in the same cycle, is lost
+and counted in LOST, and the entries after it in that cycle are lost too. LOST saturates at
+65,535. A read of RING_ERRLOG_DATA returns the oldest entry and removes it. A reset empties the
+log and clears LOST, and no read granted before the reset adds an entry after it.
 
 Coefficient sets
 ----------------
@@ -991,7 +1017,9 @@ Where two requests meet on one resource the outcome is fixed as follows.
        load. A word write and a read of the same word in one cycle cannot happen.
    * - Set hold and begin
      - A begin and a test-and-hold of the same set in one cycle: the begin wins and the hold
-       fails ("no coefficients"). A hold taken earlier is never broken by a begin; the begin
+       fails ("no coefficients"). A commit or a walk verdict that makes a set valid, and a
+       test-and-hold of that set in the same cycle: the hold fails, and the set can be held
+       from the next cycle. A hold taken earlier is never broken by a begin; the begin
        waits for its release.
    * - Ring port
      - The ring write of a channel has priority. A baseline or window read that meets it waits
@@ -1024,8 +1052,11 @@ Errors
      - corrected on read, scrubbed back
      - CNT_RING_COR
    * - ring double error in a baseline or window word
-     - counted, logged, pass runs
+     - counted, logged in the ring error log, pass runs
      - channel flag uncorrectable
+   * - ring double error found by the scrub
+     - counted, logged in the ring error log, left in place
+     - none
    * - store 1- or 2-bit error
      - corrected, written back, logged
      - CNT_CS_COR

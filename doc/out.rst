@@ -39,6 +39,8 @@ Reads of the write-only registers CS_CMD and CS_WDATA_HI return zero without an 
 
 ERRLOG_DATA and ERRLOG_STATUS are read straight from the store's log FIFO. A completed read of
 ERRLOG_DATA pops the entry it returns through ``cs_log_pop_o``, and a refused write pops nothing.
+RING_ERRLOG_DATA and RING_ERRLOG_STATUS are read from the ring's log in the same way, with
+``ring_log_pop_o``. The logs are status, so the register file neither stores nor votes them.
 
 Record path
 -----------
@@ -71,12 +73,13 @@ Check                                                      Result
 =========================================================  ================================
 reset values, read-back of every RW register, outputs      pass
 first access phase after reset (read and write)            pass, ``pready_o`` after 2 edges
-PSLVERR: 904 unmapped words, RO writes, partial strobes    pass
+PSLVERR: 902 unmapped words, RO writes, partial strobes    pass
 PSLVERR: every illegal store command of the spec           pass
 CS_WDATA_HI stalled by ``cs_wr_ready_i``                   pass, 4 wait cycles
 4,000 random accesses against random store states          pass
 counters, CNT_TMR under forced copy upsets, IRQ RW1C       pass
 records under five sink patterns, reset mid-record         70 + 89 records, 1 lost at reset
 error log: order, pop on read, empty log, RO writes        pass
+ring error log: the same checks, store log untouched       pass
 40 records, eager source, ready sink                       1,267 words in 1,267 cycles
 =========================================================  ================================

@@ -4,7 +4,8 @@ Ring buffers
 ``lh_ring`` keeps 4,096 samples of every channel and reads them back for the passes. Each
 channel has its own ``lh_ring_bank``, one ``lh_ram_1p`` of 1,024 words of 64 bits. The packer
 ``lh_ring_pack`` writes the banks, ``lh_ring_pre`` reads the baseline words of a pass, and
-``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background.
+``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background, and
+``lh_ring_log`` keeps the double errors that the three readers find.
 ``lh_ring_enc`` and ``lh_ring_dec`` build and check the code, whose construction is in ``lh_ring_code_pkg``.
 
 Writes
@@ -67,8 +68,8 @@ once in four sample periods, while the stream needs a word every second cycle, s
 frame never stalls. The pre-read of the next pass overlaps the stream, on the same channel in
 the cycles the window reader leaves free.
 
-Reset clears the packer, both readers, the scrubber with its spans, the FIFO and the pulse
-counters, and leaves the RAMs.
+Reset clears the packer, both readers, the scrubber with its spans, the FIFO, the pulse
+counters and the error log, and leaves the RAMs.
 
 Baseline check
 --------------
@@ -123,6 +124,29 @@ A visit waits only while the writer or a reader holds its bank. The longest visi
 test, where a window stream and a baseline pre-read share a channel, is 262 cycles. Even if
 every visit took that long, a walk would last 3.2 M cycles (50 ms).
 
+Error log
+---------
+
+Each reader registers the channel and word of a double error beside its ``unc_o`` pulse, so
+the reports of the window reader, the pre-reader and the scrub reach ``lh_ring_log`` three
+cycles after the grants of their reads, all in the same cycle when the grants were. The log is
+eight entries of reader, channel and word (``lh_ring_log_t``) with one write per reader. In a
+cycle it writes the reports in reader order (window, baseline, scrub) from its write pointer as
+far as the entries held before that cycle's pop leave room, and counts the rest in
+``log_lost_o``, which saturates at 65,535. ``log_o`` shows the oldest entry and ``log_pop_i``
+removes it.
+
+We gave the log a write per reader instead of taking one report per cycle. A window stream
+and the baseline pre-read of the next pass run on two channels at the same time, so a burst of
+double errors, as from a multi-cell upset, can give both readers reports in the same cycles
+for up to 128 words, and a log that takes one report per cycle would lose the second of each
+pair with room to spare. The entries are 128
+flops either way, and the extra write ports only add the slot selection in front of them.
+
+The scrub reports a double error at every visit, as CNT_RING_UNC counts it, so a bad word is
+logged once per walk until the writer replaces it. A word of a pass's baseline is logged by the
+pre-reader and again by the window reader.
+
 Results
 -------
 
@@ -148,6 +172,17 @@ every sample exact, and one of a single sample must move exactly one value.
 The model in ``check.py`` follows the scrub rules above and predicts every scrub read request,
 every RAM write and every error pulse, and the RAM contents are compared with it at the end.
 
+For the error log, the stimulus puts double errors into the 128 baseline words of two passes
+of the second batch, on channels 3 and 4, so that the pre-read of one and the window read of
+the other find them in the same cycles. It also puts them into the last words that the pass
+cut by the reset reads, and into one word of channel 11, after whose check the scrub moves to
+the next address. The testbench tries a log read in about one cycle in four, and the read
+pops only a held entry, as the register file does. Once LOST passes 100 the testbench sets it
+to 65,520 by hierarchical write and stops reading until the next reset, so the run reaches
+saturation and resets a full log. ``check.py`` feeds every double error that its read model
+finds into a model of the log written from the interface specification, and compares the
+entry returned at every read try and every change of the entry count and LOST.
+
 .. list-table::
    :header-rows: 1
    :widths: 60 40
@@ -166,3 +201,33 @@ every RAM write and every error pulse, and the RAM contents are compared with it
      - 61,672 to 62,024
    * - Longest scrub visit, request to end
      - 262
+
+The log part of the run gives these counts, all checked against the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Log case
+     - Count
+   * - Double errors reported by the three readers
+     - 712
+   * - Cycles with a window and a baseline report together
+     - 61
+   * - Scrub entries added (one of channel 11)
+     - 7
+   * - Reports lost to a full log before LOST was preset
+     - 100
+   * - Reports lost in the cycle of a read of a full log
+     - 19
+   * - Losses that leave LOST at 65,535
+     - 522
+   * - Reports of reads granted in the last cycles before a reset
+     - 2
+   * - Resets of a full log
+     - 1
+   * - Entries read
+     - 66
+
+No cycle in the run has a scrub report together with a report of a pass reader, so that
+ordering is covered only by the window and baseline pairs.

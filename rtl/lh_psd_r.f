@@ -24,6 +24,7 @@ rtl/ring/lh_ring.sv
 rtl/ring/lh_ring_bank.sv
 rtl/ring/lh_ring_dec.sv
 rtl/ring/lh_ring_enc.sv
+rtl/ring/lh_ring_log.sv
 rtl/ring/lh_ring_pack.sv
 rtl/ring/lh_ring_pre.sv
 rtl/ring/lh_ring_pulse.sv

@@ -37,6 +37,8 @@
 #define LH_PSD_SET_DEGRADED    0x320u
 #define LH_PSD_ERRLOG_DATA     0x340u
 #define LH_PSD_ERRLOG_STATUS   0x344u
+#define LH_PSD_RING_ERRLOG_DATA   0x348u
+#define LH_PSD_RING_ERRLOG_STATUS 0x34Cu
 
 /* Identification */
 #define LH_PSD_ID_VALUE               0x4C485344u
@@ -108,6 +110,21 @@
 #define LH_PSD_ERRLOG_COUNT_MASK      0xFu
 #define LH_PSD_ERRLOG_LOST_SHIFT      16
 #define LH_PSD_ERRLOG_LOST_MASK       (0xFFFFu << 16)
+
+/* Ring error log */
+#define LH_PSD_RING_ERRLOG_VALID      (1u << 31)
+#define LH_PSD_RING_ERRLOG_READER_SHIFT 28
+#define LH_PSD_RING_ERRLOG_READER_MASK (0x3u << 28)
+#define LH_PSD_RING_ERRLOG_READER_WINDOW 1u
+#define LH_PSD_RING_ERRLOG_READER_BASELINE 2u
+#define LH_PSD_RING_ERRLOG_READER_SCRUB 3u
+#define LH_PSD_RING_ERRLOG_CH_SHIFT   16
+#define LH_PSD_RING_ERRLOG_CH_MASK    (0xFu << 16)
+#define LH_PSD_RING_ERRLOG_WORD_SHIFT 0
+#define LH_PSD_RING_ERRLOG_WORD_MASK  (0x3FFu << 0)
+#define LH_PSD_RING_ERRLOG_COUNT_MASK 0xFu
+#define LH_PSD_RING_ERRLOG_LOST_SHIFT 16
+#define LH_PSD_RING_ERRLOG_LOST_MASK  (0xFFFFu << 16)
 
 /* Channel set word fields */
 #define LH_PSD_BIN_RE_H_SHIFT         0

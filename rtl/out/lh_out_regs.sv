@@ -6,49 +6,54 @@ module lh_out_regs
 #(
     parameter lh_variant_e Variant = VariantC
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic          [  ApbAddrW-1:0] paddr_i,
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic          [          31:0] pwdata_i,
-    input  logic          [           3:0] pstrb_i,
-    output logic          [          31:0] prdata_o,
-    output logic                           pready_o,
-    output logic                           pslverr_o,
-    output logic                           irq_o,
-    output lh_cfg_t                        cfg_o,
-    output logic          [      ThrW-1:0] thresh_o       [  NumCh],
-    output logic          [  HoldoffW-1:0] holdoff_o      [  NumCh],
-    output logic          [   FirTapW-1:0] fir_tap_o      [FirTaps],
-    output logic                           cs_cmd_valid_o,
-    output lh_cs_cmd_t                     cs_cmd_o,
-    output logic                           cs_wr_valid_o,
-    input  logic                           cs_wr_ready_i,
-    output lh_cs_wr_t                      cs_wr_o,
-    input  lh_cs_status_t                  cs_status_i,
-    input  logic                           cs_load_done_i,
-    input  logic                           cs_load_fail_i,
-    input  logic                           armed_i,
-    input  logic                           queue_empty_i,
-    input  logic                           output_idle_i,
-    input  logic          [      SeqW-1:0] seq_next_i,
-    input  logic          [          31:0] event_cycles_i,
-    input  logic          [       ChW-1:0] bus_err_i,
-    input  logic                           ring_cor_i,
-    input  logic                           ring_unc_i,
-    input  logic                           cs_cor_i,
-    input  logic                           cs_unc_i,
-    input  logic                           cs_log_valid_i,
-    input  lh_cs_log_t                     cs_log_i,
-    output logic                           cs_log_pop_o,
-    input  logic          [ CsLogCntW-1:0] cs_log_count_i,
-    input  logic          [CsLogLostW-1:0] cs_log_lost_i,
-    input  logic                           retry_i,
-    input  logic                           check_fail_i,
-    input  logic                           event_sent_i,
-    input  logic                           overflow_sent_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic          [    ApbAddrW-1:0] paddr_i,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic          [            31:0] pwdata_i,
+    input  logic          [             3:0] pstrb_i,
+    output logic          [            31:0] prdata_o,
+    output logic                             pready_o,
+    output logic                             pslverr_o,
+    output logic                             irq_o,
+    output lh_cfg_t                          cfg_o,
+    output logic          [        ThrW-1:0] thresh_o        [  NumCh],
+    output logic          [    HoldoffW-1:0] holdoff_o       [  NumCh],
+    output logic          [     FirTapW-1:0] fir_tap_o       [FirTaps],
+    output logic                             cs_cmd_valid_o,
+    output lh_cs_cmd_t                       cs_cmd_o,
+    output logic                             cs_wr_valid_o,
+    input  logic                             cs_wr_ready_i,
+    output lh_cs_wr_t                        cs_wr_o,
+    input  lh_cs_status_t                    cs_status_i,
+    input  logic                             cs_load_done_i,
+    input  logic                             cs_load_fail_i,
+    input  logic                             armed_i,
+    input  logic                             queue_empty_i,
+    input  logic                             output_idle_i,
+    input  logic          [        SeqW-1:0] seq_next_i,
+    input  logic          [            31:0] event_cycles_i,
+    input  logic          [         ChW-1:0] bus_err_i,
+    input  logic                             ring_cor_i,
+    input  logic                             ring_unc_i,
+    input  logic                             cs_cor_i,
+    input  logic                             cs_unc_i,
+    input  logic                             cs_log_valid_i,
+    input  lh_cs_log_t                       cs_log_i,
+    output logic                             cs_log_pop_o,
+    input  logic          [   CsLogCntW-1:0] cs_log_count_i,
+    input  logic          [  CsLogLostW-1:0] cs_log_lost_i,
+    input  logic                             ring_log_valid_i,
+    input  lh_ring_log_t                     ring_log_i,
+    output logic                             ring_log_pop_o,
+    input  logic          [ RingLogCntW-1:0] ring_log_count_i,
+    input  logic          [RingLogLostW-1:0] ring_log_lost_i,
+    input  logic                             retry_i,
+    input  logic                             check_fail_i,
+    input  logic                             event_sent_i,
+    input  logic                             overflow_sent_i
 );
 
   localparam int unsigned IrqW = 4;
@@ -223,6 +228,20 @@ module lh_out_regs
         rdata[3:0] = cs_log_count_i;
         rdata[31:16] = cs_log_lost_i;
       end
+      RegRingLogData: begin
+        writable = 1'b0;
+        if (ring_log_valid_i) begin
+          rdata[31] = 1'b1;
+          rdata[29:28] = ring_log_i.reader;
+          rdata[19:16] = ring_log_i.ch;
+          rdata[9:0] = ring_log_i.word;
+        end
+      end
+      RegRingLogStatus: begin
+        writable = 1'b0;
+        rdata[3:0] = ring_log_count_i;
+        rdata[31:16] = ring_log_lost_i;
+      end
       default: begin
         if (thresh_hit) begin
           rdata = thresh[ch_index];
@@ -302,8 +321,9 @@ module lh_out_regs
   assign prdata_o = (read_access && pready_o && mapped) ? rdata : '0;
   assign write_fire = write_access && pready_o && !access_err;
 
-  // ERROR LOG
+  // ERROR LOGS
   assign cs_log_pop_o = read_access && pready_o && (addr == RegErrLogData) && cs_log_valid_i;
+  assign ring_log_pop_o = read_access && pready_o && (addr == RegRingLogData) && ring_log_valid_i;
 
   assign cs_wr_o.word = cs_addr;
   assign cs_wr_o.payload = {pwdata_i[PayloadW-33:0], cs_wdata_lo};

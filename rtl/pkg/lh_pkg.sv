@@ -325,6 +325,8 @@ package lh_pkg;
   localparam logic [ApbAddrW-1:0] RegSetDegraded = 12'h320;
   localparam logic [ApbAddrW-1:0] RegErrLogData = 12'h340;
   localparam logic [ApbAddrW-1:0] RegErrLogStatus = 12'h344;
+  localparam logic [ApbAddrW-1:0] RegRingLogData = 12'h348;
+  localparam logic [ApbAddrW-1:0] RegRingLogStatus = 12'h34C;
 
   localparam logic [31:0] IdValue = 32'h4C48_5344;
 
@@ -374,6 +376,23 @@ package lh_pkg;
     logic [SetIdW-1:0] set;
     logic [SetWordW-1:0] word;
   } lh_cs_log_t;
+
+  // ring error log
+  localparam int unsigned RingLogDepth = 8;
+  localparam int unsigned RingLogCntW = $clog2(RingLogDepth + 1);
+  localparam int unsigned RingLogLostW = 16;
+
+  typedef enum logic [1:0] {
+    RingLogWindow   = 2'd1,
+    RingLogBaseline = 2'd2,
+    RingLogScrub    = 2'd3
+  } lh_ring_log_reader_e;
+
+  typedef struct packed {
+    lh_ring_log_reader_e reader;
+    logic [ChW-1:0] ch;
+    logic [RingAddrW-1:0] word;
+  } lh_ring_log_t;
 
   // HELPERS
   function automatic logic [CsAddrW-1:0] cs_base(input logic [SetIdW-1:0] set);

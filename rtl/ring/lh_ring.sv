@@ -6,24 +6,29 @@ module lh_ring
 #(
     parameter int unsigned ScrubInterval = 32  // cycles per scrub visit
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      smp_valid_i,
-    input  lh_sample_t                smp_i,
-    input  logic          [SidxW-1:0] now_i,
-    input  logic                      pass_valid_i,
-    output logic                      pass_ready_o,
-    input  lh_pass_cmd_t              pass_i,
-    output logic                      win_valid_o,
-    input  logic                      win_ready_i,
-    output lh_win_beat_t              win_o,
-    output logic                      stat_valid_o,
-    output lh_pass_stat_t             stat_o,
-    input  logic                      lock_valid_i,
-    input  logic          [SidxW-1:0] lock_sidx_i,
-    output logic                      overrun_o,
-    output logic                      cor_o,
-    output logic                      unc_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             smp_valid_i,
+    input  lh_sample_t                       smp_i,
+    input  logic          [       SidxW-1:0] now_i,
+    input  logic                             pass_valid_i,
+    output logic                             pass_ready_o,
+    input  lh_pass_cmd_t                     pass_i,
+    output logic                             win_valid_o,
+    input  logic                             win_ready_i,
+    output lh_win_beat_t                     win_o,
+    output logic                             stat_valid_o,
+    output lh_pass_stat_t                    stat_o,
+    input  logic                             lock_valid_i,
+    input  logic          [       SidxW-1:0] lock_sidx_i,
+    output logic                             overrun_o,
+    output logic                             cor_o,
+    output logic                             unc_o,
+    output logic                             log_valid_o,
+    output lh_ring_log_t                     log_o,
+    input  logic                             log_pop_i,
+    output logic          [ RingLogCntW-1:0] log_count_o,
+    output logic          [RingLogLostW-1:0] log_lost_o
 );
 
   localparam int unsigned NumReaders = 3;
@@ -62,6 +67,10 @@ module lh_ring
   logic pre_cor, pre_unc;
   logic win_cor, win_unc;
   logic scrub_cor, scrub_unc;
+  logic [ChW-1:0] win_unc_ch, pre_unc_ch, scrub_unc_ch;
+  logic [RingAddrW-1:0] win_unc_word, pre_unc_word, scrub_unc_word;
+  logic [NumReaders-1:0] log_report;
+  lh_ring_log_t log_entry[NumReaders];
 
   logic signed [SidxW-1:0] pass_age;  // periods since the trigger of the offered pass
 
@@ -140,7 +149,9 @@ module lh_ring
       .job_baseline_o(job_baseline),
       .job_check_o   (job_check),
       .cor_o         (pre_cor),
-      .unc_o         (pre_unc)
+      .unc_o         (pre_unc),
+      .unc_ch_o      (pre_unc_ch),
+      .unc_word_o    (pre_unc_word)
   );
 
   // WINDOW STREAM
@@ -163,7 +174,9 @@ module lh_ring
       .stat_valid_o  (stat_valid_o),
       .stat_o        (stat_o),
       .cor_o         (win_cor),
-      .unc_o         (win_unc)
+      .unc_o         (win_unc),
+      .unc_ch_o      (win_unc_ch),
+      .unc_word_o    (win_unc_word)
   );
 
   // BACKGROUND SCRUB
@@ -186,7 +199,9 @@ module lh_ring
       .fix_code_o (fix_code),
       .fix_gnt_i  (fix_gnt),
       .cor_o      (scrub_cor),
-      .unc_o      (scrub_unc)
+      .unc_o      (scrub_unc),
+      .unc_ch_o   (scrub_unc_ch),
+      .unc_word_o (scrub_unc_word)
   );
 
   // ERROR PULSES
@@ -206,6 +221,30 @@ module lh_ring
       .rst_ni (rst_ni),
       .hit_i  ({scrub_unc, pre_unc, win_unc}),
       .pulse_o(unc_o)
+  );
+
+  // ERROR LOG
+  always_comb begin
+    log_report[ReaderWin] = win_unc;
+    log_report[ReaderPre] = pre_unc;
+    log_report[ReaderScrub] = scrub_unc;
+    log_entry[ReaderWin] = '{reader: RingLogWindow, ch: win_unc_ch, word: win_unc_word};
+    log_entry[ReaderPre] = '{reader: RingLogBaseline, ch: pre_unc_ch, word: pre_unc_word};
+    log_entry[ReaderScrub] = '{reader: RingLogScrub, ch: scrub_unc_ch, word: scrub_unc_word};
+  end
+
+  lh_ring_log #(
+      .Sources(NumReaders)
+  ) u_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .report_i   (log_report),
+      .entry_i    (log_entry),
+      .log_valid_o(log_valid_o),
+      .log_o      (log_o),
+      .log_pop_i  (log_pop_i),
+      .log_count_o(log_count_o),
+      .log_lost_o (log_lost_o)
   );
 
   // A pass comes for a complete window that the writer has not yet reached.

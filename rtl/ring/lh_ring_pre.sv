@@ -20,7 +20,9 @@ module lh_ring_pre
     output logic         [  SampleW-1:0] job_baseline_o,
     output logic         [  SampleW-1:0] job_check_o,
     output logic                         cor_o,
-    output logic                         unc_o
+    output logic                         unc_o,
+    output logic         [      ChW-1:0] unc_ch_o,
+    output logic         [RingAddrW-1:0] unc_word_o
 );
 
   localparam int unsigned CountW = $clog2(PreWords + 1);
@@ -50,8 +52,9 @@ module lh_ring_pre
   logic ret_q;  // RAM output valid
   logic code_valid_q;
   logic [RingCodeW-1:0] code_q;
+  logic [RingAddrW-1:0] ret_word_q, code_word_q, unc_word_q;
   word_t word;
-  logic unused_sat;
+  logic  unused_sat;
   logic dec_cor, dec_unc;
   logic sum_valid_q;
   logic signed [LaneSumW-1:0] lane_sum_q;
@@ -119,9 +122,15 @@ module lh_ring_pre
     if (!rst_ni) begin
       code_valid_q <= 1'b0;
       code_q       <= '0;
+      ret_word_q   <= '0;
+      code_word_q  <= '0;
     end else begin
       code_valid_q <= ret_q;
-      if (ret_q) code_q <= rdata_i[cmd_q.ch];
+      if (rd_req_o && rd_gnt_i) ret_word_q <= addr_q;
+      if (ret_q) begin
+        code_q      <= rdata_i[cmd_q.ch];
+        code_word_q <= ret_word_q;
+      end
     end
   end
 
@@ -141,10 +150,12 @@ module lh_ring_pre
       lane_sum_q  <= '0;
       cor_q       <= 1'b0;
       unc_q       <= 1'b0;
+      unc_word_q  <= '0;
     end else begin
       sum_valid_q <= code_valid_q;
       cor_q       <= code_valid_q && dec_cor;
       unc_q       <= code_valid_q && dec_unc;
+      if (code_valid_q) unc_word_q <= code_word_q;
       if (code_valid_q) begin
         lane_sum_q <= LaneSumW'($signed(word.lane[0])) + LaneSumW'($signed(word.lane[1])) +
             LaneSumW'($signed(word.lane[2])) + LaneSumW'($signed(word.lane[3]));
@@ -194,6 +205,10 @@ module lh_ring_pre
 
   assign cor_o = cor_q;
   assign unc_o = unc_q;
+  assign unc_word_o = unc_word_q;
+
+  // The command is held until its last word is summed, so it still names the channel.
+  assign unc_ch_o = cmd_q.ch;
 
   // HANDOFF
   assign job_valid_o = (state_q == PreHold);
@@ -207,6 +222,7 @@ module lh_ring_pre
   `LH_ASSERT_HANDSHAKE(PreJobHandshake, job_valid_o, job_ready_i, {job_cmd_o, job_baseline_o,
                                                                    job_check_o}, clk_i, rst_ni)
   `LH_ASSERT(PreHandoffIdle, handoff |=> (state_q == PreIdle), clk_i, rst_ni)
+  `LH_ASSERT(PreUncInPass, unc_o |-> (state_q == PreRead), clk_i, rst_ni)
   `LH_ASSERT(PreChannelInRange, rd_req_o |-> (rd_ch_o < ChW'(NumCh)), clk_i, rst_ni)
 
 endmodule

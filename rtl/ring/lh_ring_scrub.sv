@@ -22,7 +22,9 @@ module lh_ring_scrub
     output logic [RingCodeW-1:0] fix_code_o,
     input  logic                 fix_gnt_i,
     output logic                 cor_o,
-    output logic                 unc_o
+    output logic                 unc_o,
+    output logic [      ChW-1:0] unc_ch_o,
+    output logic [RingAddrW-1:0] unc_word_o
 );
 
   localparam int unsigned TimerW = $clog2(Interval + 1);
@@ -63,6 +65,8 @@ module lh_ring_scrub
   logic double;
   logic [RingCodeW-1:0] corrected;
   logic cor_q, unc_q;
+  logic [ChW-1:0] unc_ch_q;
+  logic [RingAddrW-1:0] unc_word_q;
 
   // WRITTEN SPAN
   // The writer moves through a ring in address order, so the words written since reset are the
@@ -197,18 +201,27 @@ module lh_ring_scrub
   assign fix_addr_o = addr_q;
 
   // ERROR PULSES
+  // The visit moves on at the end of its check, so the word of a double error is kept with it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cor_q <= 1'b0;
-      unc_q <= 1'b0;
+      cor_q      <= 1'b0;
+      unc_q      <= 1'b0;
+      unc_ch_q   <= '0;
+      unc_word_q <= '0;
     end else begin
       cor_q <= fix_valid_o && fix_gnt_i;
       unc_q <= (state_q == ScrubCheck) && double;
+      if (state_q == ScrubCheck) begin
+        unc_ch_q   <= ch_q;
+        unc_word_q <= addr_q;
+      end
     end
   end
 
   assign cor_o = cor_q;
   assign unc_o = unc_q;
+  assign unc_ch_o = unc_ch_q;
+  assign unc_word_o = unc_word_q;
 
   `LH_ASSERT(ScrubChannelInRange, ch_q < ChW'(NumCh), clk_i, rst_ni)
   `LH_ASSERT(ScrubReadCovered, rd_req_o |-> covered, clk_i, rst_ni)

@@ -22,7 +22,9 @@ module lh_ring_win
     output logic                          stat_valid_o,
     output lh_pass_stat_t                 stat_o,
     output logic                          cor_o,
-    output logic                          unc_o
+    output logic                          unc_o,
+    output logic          [      ChW-1:0] unc_ch_o,
+    output logic          [RingAddrW-1:0] unc_word_o
 );
 
   localparam int unsigned Lanes = 4;
@@ -69,7 +71,8 @@ module lh_ring_win
 
   logic ret_q, code_valid_q, data_valid_q;
   tag_t ret_tag_q, code_tag_q, data_tag_q;
-  logic [ChW-1:0] ret_ch_q;
+  logic [ChW-1:0] ret_ch_q, code_ch_q, unc_ch_q;
+  logic [RingAddrW-1:0] ret_word_q, code_word_q, unc_word_q;
   logic [RingCodeW-1:0] code_q;
   word_t dec_word, word_q;
   logic dec_cor, dec_unc;
@@ -137,6 +140,11 @@ module lh_ring_win
       data_valid_q   <= 1'b0;
       ret_tag_q      <= '0;
       ret_ch_q       <= '0;
+      code_ch_q      <= '0;
+      unc_ch_q       <= '0;
+      ret_word_q     <= '0;
+      code_word_q    <= '0;
+      unc_word_q     <= '0;
       code_tag_q     <= '0;
       data_tag_q     <= '0;
       code_q         <= '0;
@@ -153,6 +161,7 @@ module lh_ring_win
       data_valid_q <= code_valid_q;
       if (grant) begin
         ret_ch_q           <= ch_q;
+        ret_word_q         <= addr_q;
         ret_tag_q.id       <= id_q;
         ret_tag_q.last     <= (issued_q == IssueW'(WinWords - 1));
         ret_tag_q.baseline <= baseline_q;
@@ -160,6 +169,8 @@ module lh_ring_win
       end
       if (ret_q) begin
         code_tag_q   <= ret_tag_q;
+        code_ch_q    <= ret_ch_q;
+        code_word_q  <= ret_word_q;
         code_check_q <= ret_check_q;
         code_q       <= rdata_i[ret_ch_q];
       end
@@ -168,6 +179,8 @@ module lh_ring_win
         data_check_q   <= code_check_q;
         word_q         <= dec_word;
         check_lane_n_q <= ~dec_word.lane;
+        unc_ch_q       <= code_ch_q;
+        unc_word_q     <= code_word_q;
       end
       word_cor_q <= code_valid_q && dec_cor;
       word_unc_q <= code_valid_q && dec_unc;
@@ -183,6 +196,8 @@ module lh_ring_win
 
   assign cor_o = word_cor_q;
   assign unc_o = word_unc_q;
+  assign unc_ch_o = unc_ch_q;
+  assign unc_word_o = unc_word_q;
 
   // BASELINE SUBTRACTION
   // The check copy of the samples and of the baseline rides with each word, and the second

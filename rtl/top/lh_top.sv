@@ -61,6 +61,11 @@ module lh_top
   logic overrun;
   logic ring_cor;
   logic ring_unc;
+  logic ring_log_valid;
+  lh_ring_log_t ring_log;
+  logic ring_log_pop;
+  logic [RingLogCntW-1:0] ring_log_count;
+  logic [RingLogLostW-1:0] ring_log_lost;
   logic sched_retry;
   logic sched_check_fail;
 
@@ -185,7 +190,12 @@ module lh_top
       .lock_sidx_i(lock_sidx),
       .overrun_o(overrun),
       .cor_o(ring_cor),
-      .unc_o(ring_unc)
+      .unc_o(ring_unc),
+      .log_valid_o(ring_log_valid),
+      .log_o(ring_log),
+      .log_pop_i(ring_log_pop),
+      .log_count_o(ring_log_count),
+      .log_lost_o(ring_log_lost)
   );
 
   lh_sched u_sched (
@@ -403,6 +413,11 @@ module lh_top
       .cs_log_pop_o(cs_log_pop),
       .cs_log_count_i(cs_log_count),
       .cs_log_lost_i(cs_log_lost),
+      .ring_log_valid_i(ring_log_valid),
+      .ring_log_i(ring_log),
+      .ring_log_pop_o(ring_log_pop),
+      .ring_log_count_i(ring_log_count),
+      .ring_log_lost_i(ring_log_lost),
       .retry_i(sched_retry),
       .check_fail_i(sched_check_fail)
   );

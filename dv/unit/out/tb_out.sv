@@ -74,6 +74,11 @@ module tb_out;
   logic cs_log_pop;
   logic [CsLogCntW-1:0] cs_log_count = '0;
   logic [CsLogLostW-1:0] cs_log_lost = '0;
+  logic ring_log_valid = 1'b0;
+  lh_ring_log_t ring_log = '0;
+  logic ring_log_pop;
+  logic [RingLogCntW-1:0] ring_log_count = '0;
+  logic [RingLogLostW-1:0] ring_log_lost = '0;
 
   // unused outputs of the -R instance
   logic [31:0] r_tdata;
@@ -90,6 +95,7 @@ module tb_out;
   logic r_wr_valid;
   lh_cs_wr_t r_wr;
   logic r_log_pop;
+  logic r_ring_log_pop;
 
   lh_ch_result_t idle_ch[NumCh];
   assign idle_ch = '{default: '0};
@@ -144,6 +150,11 @@ module tb_out;
       .cs_log_pop_o(cs_log_pop),
       .cs_log_count_i(cs_log_count),
       .cs_log_lost_i(cs_log_lost),
+      .ring_log_valid_i(ring_log_valid),
+      .ring_log_i(ring_log),
+      .ring_log_pop_o(ring_log_pop),
+      .ring_log_count_i(ring_log_count),
+      .ring_log_lost_i(ring_log_lost),
       .retry_i(retry),
       .check_fail_i(check_fail)
   );
@@ -198,6 +209,11 @@ module tb_out;
       .cs_log_pop_o(r_log_pop),
       .cs_log_count_i('0),
       .cs_log_lost_i('0),
+      .ring_log_valid_i(1'b0),
+      .ring_log_i('0),
+      .ring_log_pop_o(r_ring_log_pop),
+      .ring_log_count_i('0),
+      .ring_log_lost_i('0),
       .retry_i(1'b0),
       .check_fail_i(1'b0)
   );
@@ -265,6 +281,8 @@ module tb_out;
     map[12'h320] = '{AccRo, 32'h0000_1FFF, 32'h0};
     map[12'h340] = '{AccRo, 32'hB00F_07FF, 32'h0};
     map[12'h344] = '{AccRo, 32'hFFFF_000F, 32'h0};
+    map[12'h348] = '{AccRo, 32'hB00F_03FF, 32'h0};
+    map[12'h34C] = '{AccRo, 32'hFFFF_000F, 32'h0};
   endfunction
 
   function automatic void model_reset();
@@ -291,6 +309,8 @@ module tb_out;
       12'h320: return {19'b0, cs_status.degraded};
       12'h340: return log_head_word();
       12'h344: return {cs_log_lost, 12'b0, 4'(log_src.size())};
+      12'h348: return ring_head_word();
+      12'h34C: return {ring_log_lost, 12'b0, 4'(ring_src.size())};
       default: return model[a];
     endcase
   endfunction
@@ -419,6 +439,48 @@ module tb_out;
     end
     check(!r_log_pop, "-R popped an empty log");
     #1 log_src_drive();
+  end
+
+  // RING LOG SOURCE
+  // Stands in for the ring's log FIFO in the same way.
+  lh_ring_log_t ring_src[$];
+  int ring_pops = 0;
+
+  function automatic logic [31:0] ring_head_word();
+    logic [31:0] word = '0;
+    if (ring_src.size() != 0) begin
+      word[31] = 1'b1;
+      word[29:28] = ring_src[0].reader;
+      word[19:16] = ring_src[0].ch;
+      word[9:0] = ring_src[0].word;
+    end
+    return word;
+  endfunction
+
+  function automatic void ring_src_drive();
+    ring_log_valid = (ring_src.size() != 0);
+    ring_log = (ring_src.size() != 0) ? ring_src[0] : '0;
+    ring_log_count = RingLogCntW'(ring_src.size());
+  endfunction
+
+  function automatic void ring_src_push(input lh_ring_log_reader_e reader, input int ch,
+                                        input int word);
+    lh_ring_log_t item;
+    item.reader = reader;
+    item.ch = ChW'(ch);
+    item.word = RingAddrW'(word);
+    ring_src.push_back(item);
+    ring_src_drive();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ring_log_pop) begin
+      check(ring_src.size() != 0, "ring log pop with no entry held");
+      if (ring_src.size() != 0) void'(ring_src.pop_front());
+      ring_pops++;
+    end
+    check(!r_ring_log_pop, "-R popped an empty ring log");
+    #1 ring_src_drive();
   end
 
   // STORE COMMAND MONITOR
@@ -638,8 +700,9 @@ module tb_out;
     // RECORDS
     run_record_checks();
 
-    // ERROR LOG
+    // ERROR LOGS
     run_log_checks();
+    run_ring_log_checks();
 
     $fclose(fd);
     $display("tb_out: %0d checks, %0d errors", checks, errors);
@@ -849,6 +912,8 @@ module tb_out;
     for (int n = 0; n < 4000; n++) begin
       int pops;
       int held;
+      int ring_popped;
+      int ring_held;
       int a;
       logic write;
       logic [31:0] data;
@@ -877,6 +942,7 @@ module tb_out;
       if ($urandom_range(0, 3) == 0) a = ($urandom_range(0, 1) == 0) ? 12'h300 : 12'h30C;
       if ($urandom_range(0, 9) == 0) a = 12'h304;
       if ($urandom_range(0, 9) == 0) a = 12'h340;
+      if ($urandom_range(0, 9) == 0) a = 12'h348;
       write = ($urandom_range(0, 1) == 0);
 
       // error log entries and lost count offered by the store
@@ -885,8 +951,15 @@ module tb_out;
                      0, 2047));
       end
       if ($urandom_range(0, 19) == 0) cs_log_lost = 16'($urandom());
+      if ($urandom_range(0, 2) == 0 && ring_src.size() < 8) begin
+        ring_src_push(lh_ring_log_reader_e'($urandom_range(1, 3)), $urandom_range(0, 11),
+                      $urandom_range(0, 1023));
+      end
+      if ($urandom_range(0, 19) == 0) ring_log_lost = 16'($urandom());
       pops = log_pops;
       held = log_src.size();
+      ring_popped = ring_pops;
+      ring_held = ring_src.size();
       strb = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 14)) : 4'hF;
       data = $urandom();
       if (a == 12'h300) data = {22'b0, 2'($urandom_range(0, 3)), 4'b0, 4'($urandom_range(0, 15))};
@@ -920,6 +993,12 @@ module tb_out;
             "store command issued against the legality rules");
       check(log_pops == pops + int'(!write && a == 12'h340 && held != 0), $sformatf(
             "random %s 0x%03x: %0d log pops", write ? "write" : "read", a, log_pops - pops));
+      check(ring_pops == ring_popped + int'(!write && a == 12'h348 && ring_held != 0), $sformatf(
+            "random %s 0x%03x: %0d ring log pops",
+            write ? "write" : "read",
+            a,
+            ring_pops - ring_popped
+            ));
       check(wr_count == writes + int'(write && a == 12'h30C && !want_err),
             "word write issued against the legality rules");
       if (write && !want_err) begin
@@ -948,6 +1027,9 @@ module tb_out;
     log_src.delete();
     cs_log_lost = '0;
     log_src_drive();
+    ring_src.delete();
+    ring_log_lost = '0;
+    ring_src_drive();
     check_all_registers("after random accesses");
     check_config_outputs("after random accesses");
     check(counts["store"] > 50 && counts["store refused"] > 50, "random store accesses too few");
@@ -1215,6 +1297,58 @@ module tb_out;
     check(log_pops == pops + 3, "read of an empty log popped");
     cs_log_lost = '0;
     log_src_drive();
+  endtask
+
+  task automatic run_ring_log_checks();
+    logic [31:0] data;
+    int pops;
+    int store_pops;
+
+    // reset values with an empty log
+    rst_async_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_async_n = 1'b1;
+    while (!rst_n) @(negedge clk);
+    expect_read(12'h348, "RING_ERRLOG_DATA after reset");
+    expect_read(12'h34C, "RING_ERRLOG_STATUS after reset");
+
+    // entries leave in order, one per read of RING_ERRLOG_DATA, and the store's log is untouched
+    ring_src_push(RingLogWindow, 3, 10'h2A5);
+    ring_src_push(RingLogBaseline, 11, 10'h3FF);
+    ring_src_push(RingLogScrub, 0, 10'h000);
+    log_src_push(CsLogUnc, 2, 11'h400);
+    ring_log_lost = 16'hFFFF;
+    pops = ring_pops;
+    store_pops = log_pops;
+    apb_read(12'h34C, data, err);
+    check(!err && data == 32'hFFFF_0003, $sformatf("RING_ERRLOG_STATUS reads %08x", data));
+    check(ring_pops == pops, "RING_ERRLOG_STATUS read popped the log");
+    expect_write(12'h348, 32'hFFFF_FFFF, 1'b1, "RING_ERRLOG_DATA write");
+    expect_write(12'h34C, 32'hFFFF_FFFF, 1'b1, "RING_ERRLOG_STATUS write");
+    apb(1'b1, 12'h348, 32'h0, 4'h3, data, err, waits);
+    check(err, "RING_ERRLOG_DATA write with partial strobes not refused");
+    check(ring_pops == pops, "a refused write popped the ring log");
+    apb_read(12'h348, data, err);
+    check(!err && data == 32'h9003_02A5, $sformatf("first ring log entry %08x", data));
+    apb_read(12'h348, data, err);
+    check(!err && data == 32'hA00B_03FF, $sformatf("second ring log entry %08x", data));
+    apb_read(12'h34C, data, err);
+    check(!err && data == 32'hFFFF_0001, $sformatf("RING_ERRLOG_STATUS after two pops %08x", data));
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'hA002_0400, $sformatf("store log entry beside the ring log %08x", data
+          ));
+    check(log_pops == store_pops + 1 && ring_pops == pops + 2,
+          "each log popped only by its own read");
+    apb_read(12'h348, data, err);
+    check(!err && data == 32'hB000_0000, $sformatf("third ring log entry %08x", data));
+    check(ring_pops == pops + 3, $sformatf("%0d pops for three entries", ring_pops - pops));
+
+    // an empty log reads as zero and is not popped
+    apb_read(12'h348, data, err);
+    check(!err && data == 32'h0, $sformatf("empty ring log reads %08x", data));
+    check(ring_pops == pops + 3, "read of an empty ring log popped");
+    ring_log_lost = '0;
+    ring_src_drive();
   endtask
 
 endmodule

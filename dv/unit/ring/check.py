@@ -10,6 +10,10 @@ PRE_WORDS = 128
 WIN_WORDS = 512
 SCRUB_INTERVAL = 5  # as set by tb_ring
 LOSS = 6  # an error found this close before a reset may lose its pulse
+LOG_DEPTH = 8
+LOST_MAX = 65535
+LOG_DELAY = 3  # grant of a read to the edge that adds its entry
+READERS = {"w": 1, "p": 2, "s": 3}  # reader codes of a log entry, also the order within a cycle
 
 # (64,57) EXTENDED HAMMING
 # Bit 0 is the overall parity, check bit k is at bit 2^k, and data bit j at the j-th position
@@ -183,12 +187,106 @@ def read_rows(path, conv):
     return rows
 
 
+def check_log(run, fail, reports, reset_cycles, last_cycle):
+    """Model of the ring error log. Every double error found by a read adds an entry at the end
+    of the third cycle after its grant, so that it is readable from the fourth. Entries of one
+    cycle go in reader order (window, baseline, scrub), and one that finds eight entries held,
+    counted before a read of the same cycle, is lost and counted in LOST, which saturates. A read
+    removes the oldest entry. A reset empties the log, clears LOST, and drops the reports of
+    reads granted in the three cycles before it."""
+    tries = {}
+    presets = {}
+    got_states = []
+    for line in open(run / "log.txt"):
+        f = line.split()
+        if f[1] == "try":
+            tries[int(f[0])] = tuple(int(x) for x in f[2:])
+        elif f[1] == "preset":
+            presets[int(f[0])] = int(f[2])
+        else:
+            got_states.append((int(f[0]), int(f[2]), int(f[3])))
+    resets = set(reset_cycles)
+    at_edge = {}
+    dropped = 0
+    for edge, reader, ch, word in reports:
+        if any(r in resets for r in range(edge - 2, edge + 1)):
+            dropped += 1
+            continue
+        at_edge.setdefault(edge, []).append((READERS[reader], ch, word))
+    fifo = []
+    lost = 0
+    exp_states = []
+    prev = None
+    cover = dict(two_readers=0, window_and_baseline=0, scrub_added=0, lost_before_preset=0,
+                 lost_while_read=0, saturated=0, reset_with_entries=0, read_of_empty=0,
+                 reads=0, dropped_by_reset=dropped, scrub_added_last_channel=0)
+    bad = 0
+    for c in range(0, last_cycle + 1):
+        if c in resets:
+            if fifo:
+                cover["reset_with_entries"] += 1
+            fifo = []
+            lost = 0
+        if c in presets:
+            lost = presets[c]
+        state = (len(fifo), lost)
+        if c >= 1 and state != prev:
+            exp_states.append((c,) + state)
+            prev = state
+        if c in resets:
+            continue
+        pop = False
+        if c in tries:
+            valid, reader, ch, word = tries[c]
+            if valid != int(bool(fifo)) or (fifo and (reader, ch, word) != fifo[0]):
+                bad += 1
+                if bad <= 5:
+                    fail("log read in cycle %d returned %s, expected %s"
+                         % (c, tries[c], fifo[0] if fifo else "no entry"))
+            if fifo:
+                pop = True
+                cover["reads"] += 1
+            else:
+                cover["read_of_empty"] += 1
+        entries = sorted(at_edge.get(c, []))
+        if len(entries) > 1:
+            cover["two_readers"] += 1
+            if {e[0] for e in entries} >= {1, 2}:
+                cover["window_and_baseline"] += 1
+        room = LOG_DEPTH - len(fifo)
+        for e in entries:
+            if room:
+                fifo.append(e)
+                room -= 1
+                cover["scrub_added"] += e[0] == 3
+                cover["scrub_added_last_channel"] += e[0] == 3 and e[1] == NUM_CH - 1
+            else:
+                if not presets or c < min(presets):
+                    cover["lost_before_preset"] += 1
+                cover["lost_while_read"] += pop
+                lost = min(lost + 1, LOST_MAX)
+                cover["saturated"] += lost == LOST_MAX
+        if pop:
+            fifo.pop(0)
+    if got_states != exp_states:
+        n = next((k for k, (g, e) in enumerate(zip(got_states, exp_states)) if g != e),
+                 min(len(got_states), len(exp_states)))
+        fail("log count and LOST differ from change %d of %d: got %s expected %s"
+             % (n, len(exp_states), got_states[n:n + 3], exp_states[n:n + 3]))
+    print("check: log %d reports, %d dropped by a reset, %d reads, preset %s"
+          % (len(reports), dropped, cover["reads"], presets))
+    for name, count in cover.items():
+        print("check: log case %-20s %d" % (name, count))
+        if count == 0:
+            fail("log case %s not covered" % name)
+
+
 def main():
     run = Path(sys.argv[1])
     fail = Failure()
     need = ["stim.txt", "passes.txt", "flips.txt", "beats.txt", "stats.txt", "accepts.txt",
             "offers.txt", "events.txt", "access.txt", "writes.txt", "stalls.txt", "dump.txt",
-            "upsets.txt", "upset_passes.txt", "applied.txt"]
+            "upsets.txt", "upset_passes.txt", "applied.txt", "log.txt"]
     for name in need:
         if not (run / name).exists():
             print("check: %s missing" % name)
@@ -257,6 +355,7 @@ def main():
     pending_fix = None  # word read by the scrub, waiting for its write-back
     last_fix = {}  # word -> cycle of its last write-back
     n_fix = 0
+    reports = []  # (edge that adds the entry, reader, ch, word) of every double error found
     # The testbench releases reset one edge before its cycle 1, so the model starts at cycle 0.
     for cyc in range(0, last_cycle + 1):
         for fch, addr, bit in flips_at.get(cyc, []):
@@ -314,6 +413,7 @@ def main():
                         found.append((cyc, "cor"))
                     elif k == "double":
                         found.append((cyc, "unc"))
+                        reports.append((cyc + LOG_DELAY, kind, rch, raddr))
                         if (rch, raddr) in double_seen:
                             cover["double_kept"] += 1
                     elif (rch, raddr) in scrubbed:
@@ -340,6 +440,8 @@ def main():
             pending_fix = (sch, saddr)
         if out.get("found") == "double":
             found.append((cyc, "unc"))
+            # the check falls two cycles after the grant of the scrub read
+            reports.append((cyc + LOG_DELAY - 2, "s") + pending_fix)
             double_seen.add(pending_fix)
         if out.get("found") in ("clean", "double"):
             pending_fix = None
@@ -571,6 +673,9 @@ def main():
     print("check: cor %d unc %d overrun %d (expected cor %d unc %d, %d near a reset)"
           % (total["cor"][0], total["unc"][0], len(got_ovr), total["cor"][1], total["unc"][1],
              total["cor"][2] + total["unc"][2]))
+
+    # ERROR LOG
+    check_log(run, fail, reports, reset_cycles, last_cycle)
 
     # LATENCY
     if not idle or not after_frame:

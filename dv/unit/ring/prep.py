@@ -103,6 +103,9 @@ def scrub_segment(base):
     for w in range(410, 581, 10):
         flips.append((row_of(1000), 3, w, bits(1)[0]))
     flips += [(row_of(1000), 3, 475, b) for b in bits(2)]
+    # a double error on the last channel, where the scrub moves to the next word at the end of
+    # its check, so that the word of its log entry must be the one it read
+    flips += [(row_of(1000), 11, 500, 7), (row_of(1000), 11, 500, 40)]
     for w in range(650, 901, 25):
         flips.append((row_of(2500), 3, w, bits(1)[0]))
     flips += [(row_of(2500), 3, 760, b) for b in bits(2)]
@@ -282,6 +285,20 @@ def main():
             continue
         used.add((p[1], w))
         flips.append((f2, p[1], w, int(rng.integers(0, 64))))
+    # Double errors in the first 128 window words of channels 3 and 4, so that the baseline
+    # pre-read of (4, 8) finds one in most cycles while the window of (3, 16) does the same.
+    # They stay in place, and the scrub finds them again.
+    for ch, t in ((3, 16), (4, 8)):
+        for s in range(t - 512, t, 4):
+            if (ch, word_of(s)) not in used:
+                used.add((ch, word_of(s)))
+                for b in rng.choice(64, 2, replace=False):
+                    flips.append((f2, ch, word_of(s), int(b)))
+    # Double errors in the words that the pass cut by the reset reads in its last cycles, so that
+    # the reset meets reads whose log entries are still in flight.
+    for w in range(226, 240):
+        for b in rng.choice(64, 2, replace=False):
+            flips.append((f2, 6, w, int(b)))
     flips += seg_flips
     with open(out_dir / "flips.txt", "w") as f:
         for cyc0, ch, w, b in flips:

@@ -30,6 +30,11 @@ module tb_ring;
   logic overrun;
   logic cor;
   logic unc;
+  logic log_valid;
+  lh_ring_log_t log_entry;
+  logic log_pop;
+  logic [RingLogCntW-1:0] log_count;
+  logic [RingLogLostW-1:0] log_lost;
 
   always begin
     clk = 1'b0;
@@ -58,7 +63,12 @@ module tb_ring;
       .lock_sidx_i (lock_sidx),
       .overrun_o   (overrun),
       .cor_o       (cor),
-      .unc_o       (unc)
+      .unc_o       (unc),
+      .log_valid_o (log_valid),
+      .log_o       (log_entry),
+      .log_pop_i   (log_pop),
+      .log_count_o (log_count),
+      .log_lost_o  (log_lost)
   );
 
   // RAM PORT PROBES
@@ -254,6 +264,21 @@ module tb_ring;
   logic signed [DiffW-1:0] x_odd;
   logic signed [SampleW-1:0] baseline;
 
+  // ERROR LOG READS
+  // Reads are tried in about one cycle in four, from their own LFSR so that the other random
+  // draws stay as they were. A try pops only a held entry, as the register file does. Once LOST
+  // passes 100 it is set near saturation, to reach the saturation within the run, and reads stop
+  // until the next reset, so that the reset finds a full log.
+  localparam int unsigned LostPreset = 65520;
+  localparam int unsigned LostPresetAt = 100;
+  int log_fd;
+  bit pop_try;
+  logic [15:0] pop_lfsr;
+  bit lost_preset_done;
+  bit pops_halted;
+  int last_count;
+  int last_lost;
+
   initial begin
     logic r_rst, r_valid, r_sat, r_lock_valid;
     logic [ChW-1:0] r_ch;
@@ -280,6 +305,14 @@ module tb_ring;
     writes_fd = $fopen("writes.txt", "w");
     stalls_fd = $fopen("stalls.txt", "w");
     upsets_fd = $fopen("applied.txt", "w");
+    log_fd = $fopen("log.txt", "w");
+    log_pop = 1'b0;
+    pop_try = 0;
+    pop_lfsr = 16'hACE1;
+    lost_preset_done = 0;
+    pops_halted = 0;
+    last_count = -1;
+    last_lost = -1;
     next_upset = 0;
     upset_armed = 0;
     if (stim_fd == 0) $fatal(1, "stim.txt missing");
@@ -379,6 +412,16 @@ module tb_ring;
         next_upset++;
       end
 
+      pop_lfsr = {pop_lfsr[14:0], pop_lfsr[15] ^ pop_lfsr[14] ^ pop_lfsr[12] ^ pop_lfsr[3]};
+      if (!rst_n) pops_halted = 0;
+      if (!lost_preset_done && rst_n && log_lost >= RingLogLostW'(LostPresetAt)) begin
+        u_dut.u_log.lost_q = RingLogLostW'(LostPreset);
+        $fwrite(log_fd, "%0d preset %0d\n", cycle, LostPreset);
+        lost_preset_done = 1;
+        pops_halted = 1;
+      end
+      pop_try = !pops_halted && (pop_lfsr[1:0] == 2'b00);
+
       if (taken) pass_valid = 1'b0;
       taken = 0;
       if (!rst_n) begin
@@ -462,6 +505,17 @@ module tb_ring;
         ready_kick = 1;
       end
 
+      log_pop = pop_try && log_valid;
+      if (pop_try) begin
+        $fwrite(log_fd, "%0d try %0d %0d %0d %0d\n", cycle, log_valid, log_entry.reader,
+                log_entry.ch, log_entry.word);
+      end
+      if (int'(log_count) != last_count || int'(log_lost) != last_lost) begin
+        $fwrite(log_fd, "%0d state %0d %0d\n", cycle, log_count, log_lost);
+        last_count = int'(log_count);
+        last_lost  = int'(log_lost);
+      end
+
       if (cor) $fwrite(events_fd, "%0d cor\n", cycle);
       if (unc) $fwrite(events_fd, "%0d unc\n", cycle);
       if (overrun) $fwrite(events_fd, "%0d ovr\n", cycle);
@@ -476,6 +530,7 @@ module tb_ring;
     $fclose(writes_fd);
     $fclose(stalls_fd);
     $fclose(upsets_fd);
+    $fclose(log_fd);
     dump_fd = $fopen("dump.txt", "w");
     for (int c = 0; c < NumCh; c++) begin
       for (int a = 0; a < RingWords; a++) $fwrite(dump_fd, "%0d %0d %h\n", c, a, peek(c, a));
@@ -491,6 +546,10 @@ module tb_ring;
     end
     if (ready_hold) begin
       $display("tb_ring: a window hold never saw its scrub read");
+      errors++;
+    end
+    if (next_flip != num_flips) begin
+      $display("tb_ring: only %0d of %0d bit flips applied", next_flip, num_flips);
       errors++;
     end
     if (next_upset != num_upsets) begin
