@@ -171,3 +171,35 @@ the test plan.
      - The specification's sections Admission, Passes and Throughput and the transform note
        describe two reorder buffers, the measured first pass and the retry rules.
      - document change
+   * - R9
+     - Forward-path upsets that move the amplitude by more than 0.1% pass the energy check.
+       For a matched filter the energy moves by about twice the relative amplitude change,
+       and a flip of the top bit of a mantissa nearly negates one part and keeps its power.
+       Of 231 amplitude-moving flips in the FFT output of a slow pulse, 158 passed, and the
+       filter's checks all see the same bad ``X``.
+     - serious
+     - A linear check of the forward transform: one-point inverse transforms of ``X`` at four
+       window indices are compared with the exact input samples.
+     - ``unit-energy`` (flips of every bit of ``X``), top test ``upset_campaign``
+   * - R10
+     - A re-run of a late-started event can be offered after its window's read deadline,
+       because the ring accepts a command only once its window reader is free, so the ring
+       reads a window that is being overwritten before the overrun stops the pass.
+     - minor
+     - A pass or re-run is offered only while ``now + PASS < T + 3584``. One held back is cut
+       as at an overrun.
+     - unit test of lh_sched (offers at the deadline margin)
+   * - R11
+     - A pass that reads an uncorrectable coefficient word got a record that the
+       specification did not define (no coefficients with a baseline).
+     - minor
+     - The specification defines the record: flag 0 with AMP, CHI2 and DELAY zero and the
+       pass's baseline, and flag 1 from the degraded set unless it is loading.
+     - top test ``store_unc_read``
+   * - R12
+     - A commit, or the walk's verdict, and a test-and-hold of the same set in one cycle had
+       no specified outcome.
+     - minor
+     - The hold fails in that cycle and succeeds from the next. The specification's section
+       Shared resources states it.
+     - document change

@@ -76,6 +76,9 @@ Ring
        ``s - lock_sidx >= 4096`` raises ``overrun_o`` once per write while the lock holds.
    * - ``cor_o``, ``unc_o``
      - Single errors corrected and double errors seen, one pulse each.
+   * - ``log_valid_o``, ``log_o``, ``log_pop_i``, ``log_count_o``, ``log_lost_o``
+     - The head of the ring error log, its pop from a read of RING_ERRLOG_DATA, and the counts
+       shown in RING_ERRLOG_STATUS.
 
 Transform and filter
 --------------------
@@ -104,8 +107,12 @@ Transform and filter
    * - ``cs_rvalid_i``, ``cs_rdata_i``, ``cs_rerr_i``
      - Read data returns exactly ``CsRdLatency`` cycles after its grant, in grant order.
        ``cs_rerr_i`` marks an uncorrectable word.
+   * - ``chk_valid_o``, ``chk_o`` (lh_fft) to ``fchk_valid_i``, ``fchk_i`` (lh_of)
+     - The energy and forward linear verdicts of a pass, in pass order, at most 40 cycles
+       after its last inverse output. The filter holds the pass's result until it arrives.
    * - ``res_valid_o``, ``res_o``
-     - One result per pass, by pass id, after the refinement and chi-square.
+     - One result per pass, by pass id, after the refinement and chi-square. ``check_fail``
+       is the OR of every datapath check of the pass.
 
 The pass id travels with every beat. A pass id is reused only after its result is out.
 
@@ -123,6 +130,9 @@ Coefficient store
        ``hold_ok_o`` high if the set was valid, not loading and is now held.
    * - ``release_i``, ``release_set_i``
      - Releases a hold.
+   * - ``cls_hold_req_i``, ``cls_hold_done_o``, ``cls_hold_ok_o``, ``cls_release_i``
+     - The classifier's test-and-hold of set 12, with the same rules as the scheduler's port.
+       A begin of set 12 waits until both holders have released it.
    * - ``cmd_valid_i``, ``cmd_i``
      - Begin or commit from the register file, already checked for legality against
        ``status_o``.
@@ -148,6 +158,13 @@ Scheduler and output
        start the record.
    * - ``seq_next_o``, ``queue_empty_o``, ``event_cycles_o``
      - Status for the register file.
+   * - ``retry_o``, ``check_fail_o``
+     - One pulse per re-run taken by the ring and per failed result, for CNT_RETRY and
+       CNT_CHECK_FAIL.
+   * - ``lh_class`` between ``lh_sched`` and ``lh_out`` (-C)
+     - Takes each descriptor, fills CLASS of an event record and passes it on unchanged
+       otherwise. The scheduler holds a descriptor stable until it is taken. In -R the
+       descriptors go to ``lh_out`` directly.
 
 Pass timing
 -----------
