@@ -260,7 +260,8 @@ The head event starts once period ``T + 1537`` has opened and the previous event
 all its passes. At start the deadline is checked again: if ``now + C >= T + 3584`` the event is
 not processed and becomes an overflow record with reason "late". This check leaves out the
 re-run reserve, so a re-run of an event that started close to its deadline can still be cut
-short by a lock overrun, and its channel then carries the overrun flag.
+at the read deadline of section Passes or by a lock overrun, and its channel then carries the
+overrun flag.
 
 Pile-up
 ~~~~~~~
@@ -303,6 +304,16 @@ whether it waits, is offered or runs. An overrun of the event drops a waiting re
 then stops counting, and its channel carries only the overrun flag. CNT_RETRY counts
 the re-runs taken by the ring, and CNT_CHECK_FAIL every failed result that arrives while its
 channel still waits for it, first runs and re-runs alike.
+
+A pass or re-run is offered to the ring only while ``now + PASS < T + 3584``, with ``now`` the
+period of the cycle before the offer, and an offer that the ring has not taken is withdrawn in
+the first cycle in which this no longer holds. The margin of ``PASS`` covers the time the ring
+may take to accept a command. A pass held back this way is not issued, and neither are the
+remaining passes of its event, while passes already taken run on. A re-run held back this way
+is dropped, also when its failed first result arrives after the limit. Every channel cut in
+this way carries only the overrun flag with zero values, its set hold is released, and its
+charge leaves ``W``. It is counted in no counter, so CNT_RETRY does not count a dropped re-run,
+and CNT_CHECK_FAIL counts its failed first result as usual.
 
 Transform arithmetic
 --------------------
@@ -1080,6 +1091,9 @@ Errors
      - overflow record, reason 2
    * - lock overrun
      - channels without a final result, pending retries included, are not processed further
+     - channel flag overrun
+   * - read deadline of a pass or re-run not yet taken by the ring
+     - not issued, hold released, passes already taken run on
      - channel flag overrun
    * - raw window overwritten during a stalled -R readout
      - readout continues

@@ -62,7 +62,8 @@ Ring
      - Rule
    * - ``pass_valid_i/ready_o``, ``pass_i``
      - A pass command. The ring takes it once it can start the baseline pre-read, and may hold
-       one command pre-reading while another streams.
+       one command pre-reading while another streams. The scheduler withdraws a command that the ring has not
+       taken once its window is within ``PASS`` of the read deadline.
    * - ``win_valid_o/ready_i``, ``win_o``
      - The window of a pass as 1,024 beats, ``x_even = x[2m]`` and ``x_odd = x[2m+1]``, with
        ``last`` on beat 1023. Once the first beat is taken the ring keeps ``win_valid_o`` high

@@ -53,7 +53,26 @@ dropped. ``lh_out`` counts them in CNT_RETRY and CNT_CHECK_FAIL.
 
 An overrun of the event drops a waiting re-run at once, frees its id and gives its hold back,
 and the channel carries only the overrun flag. A re-run already offered stays valid until the
-ring takes it, and its result is dropped like that of any other pass of the event.
+ring takes it or the read deadline withdraws it, and its result is dropped like that of any other
+pass of the event.
+
+Read deadline
+-------------
+
+The ring must not read a window from period ``T + 3584`` on, and it may take a command up to
+one frame after the previous one, because the pre-reader hands its baseline over only once the
+window reader has issued the last read of the previous pass. With the ring's figures of 141
+cycles to the first beat and 1,023 cycles per frame this is about 9 periods at 128 cycles per
+period, as long as the filter does not hold the stream. We therefore offer a pass or re-run
+only while ``now + PASS < T + 3584`` and withdraw an untaken offer once that fails. The compare
+is registered from ``now`` of the cycle before, so ``pass_valid_o`` depends on no input.
+
+A cut works like an overrun that spares the passes already taken. The dispatcher cuts the rest
+of the event instead of asking for the next hold, or when it withdraws an offered pass, and it
+gives that pass's hold back at once. A picked re-run past the limit is dropped in the cycle it
+would be offered, and its hold is given back through the same path as a retry dropped by an
+overrun. Every cut channel turns final with only the overrun flag, and its charge leaves ``W``.
+Neither ``retry_o`` nor any other output pulses for it.
 
 Timing rules
 ------------
@@ -98,11 +117,20 @@ The testbench reference follows these rules, which the specification leaves open
        overrun cycle counts before it.
    * - Lock
      - Follows the oldest unfinished event two cycles after a channel turns final.
+   * - Read deadline
+     - A pass or re-run is offered in cycle ``c`` only if ``now`` of cycle ``c - 1`` plus
+       ``PASS`` is below ``T + 3584``. In the first cycle that fails this the dispatcher
+       withdraws an offer not yet taken, cuts the rest of the event where it would ask for a
+       hold, does not offer a pass whose hold was answered in the cycle before, and drops a
+       re-run picked in the cycle before. The cut channels turn final in that cycle and their
+       charge counts in ``W`` up to that cycle.
    * - Release
      - One cycle after a final or dropped result. A hold answered after an overrun is given
        back at once. A retry dropped by an overrun in cycle ``v``, including one failed in
        ``v``, gives its hold back within 8 cycles, after result releases and the answered
-       hold, in id order.
+       hold, in id order. The hold of a pass withdrawn at the read deadline is given back like
+       a hold answered after an overrun, and that of a re-run dropped there like a retry
+       dropped by an overrun.
 
 An overrun channel carries only the overrun flag and zero values, and later stats and results
 of its pass are dropped. ``EVENT_CYCLES`` is the number of cycles from the first pass taken to
@@ -120,11 +148,14 @@ responders and a backpressuring record sink, at 64 cycles per period, and logs e
 ``check.py`` replays the log through a reference of the rules above and compares every
 descriptor field, hold, pass, retry offer, release, lock value, counter pulse, ``seq_next_o``
 and ``EVENT_CYCLES``. It also requires every hold request and retry offer in the exact cycle
-the rules give, and an empty queue before the resets at the end. It checks the charge claim
+the rules give, every offer, take and withdrawal on the right side of the read deadline, and an
+empty queue before the resets at the end. It checks the charge claim
 of every event that issued a pass and prints the smallest margin, with and without re-runs.
 The run fails if it has no arrival refused by the re-run reserve alone, no admission one
 period inside the reserve, no refusal exactly at it, or no retried event that ends later than
-``C + r * PASS`` would allow.
+``C + r * PASS`` would allow. It also fails without an offer judged in the last allowed period,
+a pass taken in the first cycle of the next period, a withdrawn pass and a withdrawn re-run,
+and a cut before a hold, after a hold and at a re-run pick.
 
 The scenarios cover refusal runs, back-to-back arrivals, a full queue with one channel every
 90 periods, late starts under a stalled output, pile-up on both window edges and out of order,
@@ -149,6 +180,19 @@ results and 2% of the stats at random. The retry scenarios add:
   ring has taken still counts in ``W``. Any overrun in this scenario is an error;
 * frequent failures with the record output taking one cycle in seven;
 * a reset while a retry waits.
+
+The read deadline scenarios start each event in the last period that passes the late check,
+while two short events hold both result slots on a stalled output:
+
+* a one-channel event whose first run fails in period ``T + 3583``, so its re-run is dropped
+  when picked, and one whose re-run is offered in period ``T + 3550`` and withdrawn because the
+  ring does not take it;
+* a twelve-channel event whose ring takes a pass every 2,003 cycles, so the ninth pass is
+  withdrawn and the last four channels are cut, and one whose four passes keep every pass id
+  until period ``T + 3564``, so the fifth is cut before its hold;
+* a two-channel event whose second pass is offered and taken in period ``T + 3563``, offered
+  there and withdrawn, taken in the first cycle of period ``T + 3564``, held in that cycle and
+  cut before the offer, and one whose first pass is still offered when that period opens.
 
 The latest pulse register is dropped once it is 65,536 periods behind ``now``, which no test
 reaches.

@@ -255,7 +255,11 @@ module lh_ring
   `LH_ASSERT(RingWindowIntact, pass_valid_i |-> (pass_age < int'(DeadlineLag)), clk_i, rst_ni)
   `LH_ASSERT(RingFixAlone, fix_gnt |-> !wr_valid, clk_i, rst_ni)
   `LH_ASSERT(RingPassChannel, pass_valid_i |-> (pass_i.ch < ChW'(NumCh)), clk_i, rst_ni)
-  `LH_ASSERT_HANDSHAKE(RingPassHandshake, pass_valid_i, pass_ready_o, pass_i, clk_i, rst_ni)
+  // The scheduler withdraws a command that has not been taken once its window is within PASS of
+  // the read deadline, so the handshake rule holds only before that.
+  `LH_ASSERT(RingPassHandshake,
+             (pass_valid_i && !pass_ready_o && (pass_age < int'(DeadlineLag - PassPeriods)))
+                 |=> (pass_valid_i && $stable(pass_i)), clk_i, rst_ni)
   `LH_ASSERT_KNOWN(RingWinValidKnown, win_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(RingStatValidKnown, stat_valid_o, clk_i, rst_ni)
 

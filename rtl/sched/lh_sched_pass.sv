@@ -98,6 +98,8 @@ module lh_sched_pass
   logic [PassIdW-1:0] retry_id_q;
   logic [ChW-1:0] retry_ch_q;
   logic [SidxW-1:0] retry_t_q;
+  logic pass_late_q;  // event's passes may no longer be offered
+  logic retry_late_q;  // picked re-run may no longer be offered
 
   logic [ChW-1:0] next_ch;
   logic [NumCh-1:0] ch_bit;
@@ -114,6 +116,14 @@ module lh_sched_pass
   logic pick;
   logic [PassIdW-1:0] pick_id;
   logic retry_accept;
+  logic retry_cut;
+  logic select_cut;
+  logic pass_cut;
+  logic event_cut;
+  logic start_go;
+  logic [SidxW-1:0] late_t;
+  logic [SidxW-1:0] pass_late_diff;
+  logic [SidxW-1:0] retry_late_diff;
   logic event_active;
   logic [PassIdW:0] retry_count;
   logic [PassIdW:0] rerun_count;
@@ -144,7 +154,20 @@ module lh_sched_pass
   end
 
   assign pick = ((state_q == DispIdle) || (state_q == DispSelect)) && (pickable != '0);
-  assign retry_accept = (state_q == DispRetry) && pass_ready_i;
+  assign retry_accept = (state_q == DispRetry) && pass_ready_i && !retry_late_q;
+
+  // READ DEADLINE
+  // A pass is offered only while now + PASS < T + 3584, judged on now of the previous cycle. The
+  // ring can take a command up to a frame after it is offered, so an offer at the window's last
+  // period could still be pending when the window starts to be overwritten.
+  assign start_go = start_i && (state_q == DispIdle);
+  assign late_t = start_go ? start_t_i : t_q;
+  assign pass_late_diff = now_i - late_t - SidxW'(DeadlineLag - PassPeriods);
+  assign retry_late_diff = now_i - (pick ? id_t_q[pick_id] : retry_t_q) -
+      SidxW'(DeadlineLag - PassPeriods);
+
+  assign retry_cut = (state_q == DispRetry) && retry_late_q;
+  assign pass_cut = (state_q == DispPass) && pass_late_q;
 
   always_comb begin
     retry_count = (PassIdW + 1)'(state_q == DispRetry);
@@ -158,17 +181,22 @@ module lh_sched_pass
   assign ch_bit = NumCh'(1) << ch_q;
   assign event_active = (state_q != DispIdle) && ((state_q != DispRetry) || (mask_q != '0));
   assign stop_here = stop_i && (stop_slot_i == slot_q) && event_active;
-  assign reserve = (state_q == DispSelect) && (mask_q != '0) && id_free && (id_retry_q == '0);
+  assign select_cut = (state_q == DispSelect) && (mask_q != '0) && id_free && (id_retry_q == '0) &&
+      pass_late_q;
+  assign reserve = (state_q == DispSelect) && (mask_q != '0) && id_free && (id_retry_q == '0) &&
+      !pass_late_q;
+  assign event_cut = select_cut || pass_cut;
   assign held = (state_q == DispHold) && hold_done_i && hold_ok_i && !stop_q && !stop_here;
   assign no_coef = (state_q == DispHold) && hold_done_i && !hold_ok_i && !stop_q;
   assign abort = (state_q == DispHold) && hold_done_i && hold_ok_i && (stop_q || stop_here);
-  assign accept = (state_q == DispPass) && pass_ready_i;
+  assign accept = (state_q == DispPass) && pass_ready_i && !pass_late_q;
   assign resolve = no_coef || (accept && !stop_q);
   assign resolve_charge = first_q ? WorkW'(FirstPassPeriods) : WorkW'(PassPeriods);
 
   assign hold_req_o = reserve;
   assign hold_set_o = SetIdW'(next_ch);
-  assign pass_valid_o = (state_q == DispPass) || (state_q == DispRetry);
+  assign pass_valid_o = ((state_q == DispPass) && !pass_late_q) ||
+      ((state_q == DispRetry) && !retry_late_q);
   assign pass_o = (state_q == DispRetry) ?
       '{id: retry_id_q, ch: retry_ch_q, t: retry_t_q} :
       '{id: id_q, ch: ch_q, t: t_q};
@@ -198,6 +226,8 @@ module lh_sched_pass
           state_d = DispIdle;
         end else if (reserve) begin
           state_d = DispHold;
+        end else if (select_cut) begin
+          state_d = DispIdle;
         end
       end
       DispHold: begin
@@ -213,13 +243,15 @@ module lh_sched_pass
         end
       end
       DispPass: begin
-        if (pass_ready_i) begin
+        if (pass_cut) begin
+          state_d = DispIdle;
+        end else if (pass_ready_i) begin
           mask_d  = mask_q & ~ch_bit;
           state_d = (stop_q || (mask_d == '0)) ? DispIdle : DispSelect;
         end
       end
       DispRetry: begin
-        if (pass_ready_i) begin
+        if (retry_cut || pass_ready_i) begin
           state_d = (mask_q == '0) ? DispIdle : DispSelect;
         end
       end
@@ -230,9 +262,11 @@ module lh_sched_pass
       charge_d = charge_q - resolve_charge;
     end
 
+    // A cut at the read deadline ends the event like an overrun, but passes already taken run on.
     // An overrun stops the event where it stands. A hold already asked for is answered and
-    // given back, and a pass already offered stays valid until the ring takes it.
-    if (stop_here) begin
+    // given back, and a pass already offered stays valid until the ring takes it or the read
+    // deadline withdraws it.
+    if (event_cut || stop_here) begin
       mask_d   = '0;
       charge_d = '0;
       if (state_d == DispSelect) begin
@@ -255,11 +289,15 @@ module lh_sched_pass
       retry_id_q <= '0;
       retry_ch_q <= '0;
       retry_t_q <= '0;
+      pass_late_q <= 1'b0;
+      retry_late_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      mask_q   <= mask_d;
+      state_q <= state_d;
+      pass_late_q <= !pass_late_diff[SidxW-1];
+      retry_late_q <= !retry_late_diff[SidxW-1];
+      mask_q <= mask_d;
       charge_q <= charge_d;
-      if (start_i && (state_q == DispIdle)) begin
+      if (start_go) begin
         slot_q  <= start_slot_i;
         t_q     <= start_t_i;
         first_q <= 1'b1;
@@ -321,7 +359,8 @@ module lh_sched_pass
 
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
-      cancel[i] = stop_id[i] && (id_retry_q[i] || (retry_set && (res_i.id == PassIdW'(i))));
+      cancel[i] = (stop_id[i] && (id_retry_q[i] || (retry_set && (res_i.id == PassIdW'(i))))) ||
+          (retry_cut && (retry_id_q == PassIdW'(i)));
     end
   end
 
@@ -353,7 +392,10 @@ module lh_sched_pass
           id_slot_q[i] <= slot_q;
           id_t_q[i] <= t_q;
         end else begin
-          if ((no_coef || abort) && (id_q == PassIdW'(i))) begin
+          if ((no_coef || abort || pass_cut) && (id_q == PassIdW'(i))) begin
+            id_busy_q[i] <= 1'b0;
+          end
+          if (retry_cut && (retry_id_q == PassIdW'(i))) begin
             id_busy_q[i] <= 1'b0;
           end
           if (res_id_bit[i]) begin
@@ -389,9 +431,10 @@ module lh_sched_pass
   end
 
   // RELEASE
-  // A result, a hold given back after an overrun and retries cancelled by an overrun can meet
-  // in one cycle. The result's release goes first, then the hold, then the cancelled retries
-  // in id order, one per cycle.
+  // A result, a hold given back after an overrun or a cut and cancelled retries can meet in one
+  // cycle. The result's release goes first, then the hold, then the cancelled retries in id
+  // order, one per cycle.
+  logic give_back;
   logic abort_pend_q;
   logic [SetIdW-1:0] abort_set_q;
   logic release_q;
@@ -410,7 +453,8 @@ module lh_sched_pass
     end
   end
 
-  assign owed_take = owed_any && !res_release && !abort && !abort_pend_q;
+  assign give_back = abort || pass_cut;
+  assign owed_take = owed_any && !res_release && !give_back && !abort_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,11 +471,11 @@ module lh_sched_pass
       if (res_release) begin
         release_q <= 1'b1;
         release_set_q <= SetIdW'(res_ch);
-        if (abort) begin
+        if (give_back) begin
           abort_pend_q <= 1'b1;
           abort_set_q  <= SetIdW'(ch_q);
         end
-      end else if (abort) begin
+      end else if (give_back) begin
         release_q <= 1'b1;
         release_set_q <= SetIdW'(ch_q);
       end else if (abort_pend_q) begin
@@ -521,8 +565,10 @@ module lh_sched_pass
             end else if (res_apply && (res_slot == SlotW'(s)) && (res_ch == ChW'(c))) begin
               slot_final_q[s][c] <= 1'b1;
               slot_res_q[s][c]   <= res_value;
-            end else if (stop_i && (stop_slot_i == SlotW'(s)) && slot_en_q[s][c] &&
-                         !slot_final_q[s][c]) begin
+            end else if (((stop_i && (stop_slot_i == SlotW'(s)) && slot_en_q[s][c]) ||
+                          (event_cut && (slot_q == SlotW'(s)) && mask_q[c]) ||
+                          (retry_cut && (id_slot_q[retry_id_q] == SlotW'(s)) &&
+                           (retry_ch_q == ChW'(c)))) && !slot_final_q[s][c]) begin
               slot_final_q[s][c] <= 1'b1;
               slot_res_q[s][c] <= '0;
               slot_res_q[s][c].flags[ChFlagOverrun] <= 1'b1;
@@ -637,15 +683,16 @@ module lh_sched_pass
       end
     end
   end
-`else
-  logic now_unused;  // only the charge check reads the period
-  assign now_unused = ^now_i;
 `endif
 
   `LH_ASSERT(PassStartIdle, start_i |-> (state_q == DispIdle), clk_i, rst_ni)
   `LH_ASSERT(PassHoldAnswered, (state_q == DispHold) |-> hold_done_i, clk_i, rst_ni)
   `LH_ASSERT(PassNoStrayHoldDone, hold_done_i |-> (state_q == DispHold), clk_i, rst_ni)
-  `LH_ASSERT_HANDSHAKE(PassHandshake, pass_valid_o, pass_ready_i, pass_o, clk_i, rst_ni)
+  // An offer is held until taken, except where the read deadline withdraws it.
+  `LH_ASSERT(PassHandshake, (pass_valid_o && !pass_ready_i) |=> (pass_valid_o ? $stable(pass_o)
+                            : (pass_cut || retry_cut)), clk_i, rst_ni)
+  `LH_ASSERT(PassWindowIntact, pass_valid_o |-> ((now_i - pass_o.t) < SidxW'(DeadlineLag)), clk_i,
+             rst_ni)
   `LH_ASSERT(
       PassStatKnownId,
       stat_valid_i |-> (id_busy_q[stat_i.id] && id_held_q[stat_i.id] && !id_stat_q[stat_i.id]),
@@ -665,6 +712,9 @@ module lh_sched_pass
   `LH_COVER(PassRetryWhileIdle, pick && (state_q == DispIdle), clk_i, rst_ni)
   `LH_COVER(PassRetriesWaiting, retry_count > (PassIdW + 1)'(1), clk_i, rst_ni)
   `LH_COVER(PassRetryCancelled, cancel != '0, clk_i, rst_ni)
+  `LH_COVER(PassCutBeforeHold, select_cut, clk_i, rst_ni)
+  `LH_COVER(PassOfferWithdrawn, pass_cut && $past(pass_valid_o), clk_i, rst_ni)
+  `LH_COVER(PassRetryCut, retry_cut, clk_i, rst_ni)
   for (genvar s = 0; s < NumSlots; s++) begin : g_charge_check
     // The last result must come by the end of period max(start, previous finish) + C, plus
     // one re-run charge for every retry of the event.

@@ -171,6 +171,8 @@ class Checker:
         self.pulses_due = {"RT": [], "CF": []}
         self.hold_due = None  # cycle of the next hold request of an idle dispatcher
         self.pick_due = None  # (cycle, ids) of the next retry offer
+        self.offer_due = None  # first cycle of the pass offer after a hold
+        self.cuts = []  # passes held back at the read deadline, applied after the raise
         self.last_done_period = 0
 
     # LOOKUPS
@@ -185,6 +187,10 @@ class Checker:
 
     def work(self):
         return self.pending + self.active_charge + RETRY * len(self.reruns)
+
+    def pass_late(self, cycle, t):
+        """A pass may be offered in a cycle only while now of the cycle before + PASS < T + 3584."""
+        return sdiff(self.now_at(cycle - 1) + PASS, t + DEADLINE_LAG) >= 0
 
     def retry_blocks(self, cycle):
         self.retry_log = [r for r in self.retry_log
@@ -441,6 +447,7 @@ class Checker:
         if ok:
             self.held.append(channel)
             self.pass_ready = (channel, cycle)
+            self.offer_due = cycle + 1
             self.counts["holds"] += 1
         else:
             self.counts["no_coef"] += 1
@@ -450,6 +457,10 @@ class Checker:
             self.resolve(cycle, channel)
 
     def on_offer(self, cycle, pid, channel, t):
+        if self.pass_late(cycle, t):
+            self.error(cycle, f"pass of channel {channel} T {t} offered after the read deadline")
+        if self.now_at(cycle - 1) == (t + DEADLINE_LAG - PASS - 1) & MASK32:
+            self.counts["offers_in_last_period"] += 1
         retry = self.retries.get(pid)
         if retry is None or retry.offered_at is not None:
             return
@@ -463,6 +474,10 @@ class Checker:
         retry.offered_at = cycle
 
     def on_pass(self, cycle, pid, channel, t):
+        if self.pass_late(cycle, t):
+            self.error(cycle, f"pass of channel {channel} T {t} taken after the read deadline")
+        if self.pass_late(cycle + 1, t):
+            self.counts["taken_at_deadline_edge"] += 1
         retry = self.retries.get(pid)
         if retry is not None:
             if retry.offered_at is None:
@@ -492,6 +507,69 @@ class Checker:
         if was_stopped:
             self.idle_from = cycle + 1
             self.active = None
+
+    # READ DEADLINE CUTS
+    def on_withdraw(self, cycle, pid, channel, t):
+        if not self.pass_late(cycle, t) or self.pass_late(cycle - 1, t):
+            self.error(cycle, f"pass of channel {channel} T {t} withdrawn before or after the "
+                       "cycle in which the read deadline passed")
+        self.counts["offers_withdrawn"] += 1
+        retry = self.retries.get(pid)
+        if retry is not None and retry.offered_at is not None:
+            self.counts["retry_offers_withdrawn"] += 1
+            self.cut_retry(cycle, retry)
+        elif self.pass_ready is not None and self.pass_ready[0] == channel:
+            self.cut_pass(cycle)
+        else:
+            self.error(cycle, f"withdrawal of id {pid} channel {channel} that was not offered")
+
+    def apply_cuts(self, cycle):
+        for kind, item in self.cuts:
+            if kind == "retry":
+                self.counts["retries_cut_at_pick"] += 1
+                self.cut_retry(cycle, item)
+            elif kind == "pass":
+                self.counts["passes_cut_at_hold"] += 1
+                self.cut_pass(cycle)
+            else:
+                self.counts["passes_cut_before_hold"] += 1
+                self.cut_channels(cycle, self.active, list(self.remaining))
+                self.end_dispatch(cycle)
+        self.cuts = []
+
+    def cut_channels(self, cycle, event, channels):
+        """Channels cut at the read deadline end as at an overrun."""
+        for c in sorted(set(channels)):
+            ch = event.channels[c]
+            if not ch.final:
+                ch.flags = FLAG_OVERRUN
+                ch.amp = ch.chi2 = ch.delay = ch.baseline = 0
+                self.mark_final(event, c, cycle)
+                self.counts["channels_cut"] += 1
+
+    def end_dispatch(self, cycle):
+        self.remaining = []
+        self.active_charge = 0
+        self.idle_from = cycle + 1
+        self.active = None
+
+    def cut_retry(self, cycle, retry):
+        retry.ended_at = cycle
+        del self.retries[retry.pid]
+        self.ids.pop(retry.pid)
+        self.reruns.discard(retry.pid)
+        self.stat_fail.discard(retry.pid)
+        self.held.remove(retry.channel)
+        self.release_due.append((retry.channel, cycle + 1, cycle + CANCEL_RELEASE_SPAN))
+        self.cut_channels(cycle, retry.event, [retry.channel])
+
+    def cut_pass(self, cycle):
+        channel = self.pass_ready[0]
+        self.pass_ready = None
+        self.held.remove(channel)
+        self.release_due.append((channel, cycle + 1, cycle + 3))
+        self.cut_channels(cycle, self.hold_event, [channel] + self.remaining)
+        self.end_dispatch(cycle)
 
     def on_stat(self, cycle, pid, baseline, sat, uncorr, check_fail):
         if pid not in self.ids or pid in self.retries:
@@ -648,6 +726,9 @@ class Checker:
                 self.now = fields[0]
                 self.period_starts.append((cycle, self.now))
                 self.raise_busy()
+            self.apply_cuts(cycle)
+            for fields in kinds["PW"]:
+                self.on_withdraw(cycle, fields[0], fields[1], fields[2])
             # records and results
             for fields in kinds["RH"]:
                 self.on_record(cycle, fields)
@@ -699,6 +780,7 @@ class Checker:
         """Cycles without log lines still start events and move the start pointer."""
         for cycle in range(first, stop):
             self.check_due(cycle, defaultdict(list))
+            self.apply_cuts(cycle)
             if evaluation is not None and evaluation[0] == cycle - 1:
                 self.try_start(cycle, evaluation[1])
                 evaluation = None
@@ -749,6 +831,13 @@ class Checker:
             self.hold_due = cycle + 1
 
     def check_due(self, cycle, kinds):
+        if (self.hold_due == cycle and self.active is not None and
+                self.pass_late(cycle, self.active.t)):
+            # The dispatcher cuts the rest of the event where it would ask for the next hold.
+            self.hold_due = None
+            if kinds["HQ"]:
+                self.error(cycle, f"hold of set {kinds['HQ'][0][0]} after the read deadline")
+            self.cuts.append(("select", None))
         if self.hold_due == cycle:
             self.hold_due = None
             if not kinds["HQ"]:
@@ -759,10 +848,20 @@ class Checker:
             waiting = [pid for pid in self.pick_due[1] if pid in self.retries]
             self.pick_due = None
             offered = [f[0] for f in kinds["PO"]]
-            if waiting and offered != [min(waiting)]:
+            if waiting and self.pass_late(cycle, self.retries[min(waiting)].event.t):
+                if offered:
+                    self.error(cycle, f"retry offered (offers {offered}) after the read deadline")
+                self.cuts.append(("retry", self.retries[min(waiting)]))
+            elif waiting and offered != [min(waiting)]:
                 self.error(cycle, f"retry of id {min(waiting)} not offered (offers {offered})")
             elif waiting:
                 self.counts["retry_offers_timed"] += 1
+        if self.offer_due == cycle:
+            self.offer_due = None
+            if self.pass_ready is not None and self.pass_late(cycle, self.hold_event.t):
+                if kinds["PO"]:
+                    self.error(cycle, "pass offered after the read deadline")
+                self.cuts.append(("pass", None))
 
     def on_release(self, cycle, channel):
         for index, (ch, lo, hi) in enumerate(self.release_due):
@@ -850,7 +949,10 @@ def main():
         print("FAIL: no records checked")
         sys.exit(1)
     for needed in ("refused_by_reserve", "refused_at_reserve_edge", "admitted_at_reserve_edge",
-                   "claims_beyond_pass_reserve"):
+                   "claims_beyond_pass_reserve", "offers_in_last_period", "taken_at_deadline_edge",
+                   "offers_withdrawn", "retry_offers_withdrawn",
+                   "retries_cut_at_pick", "passes_cut_at_hold",
+                   "passes_cut_before_hold"):
         if checker.counts[needed] == 0:
             print(f"FAIL: no case of {needed}")
             sys.exit(1)

@@ -377,6 +377,82 @@ def retry_backpressure(s, base):
     return period + 5000
 
 
+def late_start(s, base, ch_en, start_lag):
+    """Two short events keep both result slots on a stalled output, so that a third event starts
+    in period T + start_lag. Returns its T and the cycle of its start."""
+    s.add(s.cycle(base), "ready", 100)
+    s.add(s.cycle(base), "ring", 4, 4, 20, 20)
+    s.add(s.cycle(base), "filter", 20, 20)
+    s.trigger(base + 100, lag=16, ch_en=0x001, offset=10)
+    s.trigger(base + 110, lag=16, ch_en=0x002, offset=10)
+    s.add(s.cycle(base + 1000), "ready", 0)
+    t = s.trigger(base + 200, lag=16, ch_en=ch_en, offset=10)
+    s.add(s.cycle(t + start_lag - 1, 10), "ready", 100)
+    return t, s.cycle(t + start_lag) + 1
+
+
+def deadline_rerun(s, base):
+    """Re-runs of a one-channel event started in the last period that meets its deadline."""
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # The first run fails in period T + 3583, so its re-run is cut without an offer. The pass is
+    # taken 7 cycles after the start and its stat comes 20 cycles later.
+    t, start = late_start(s, base, 0x001, 3523)
+    s.add(s.cycle(t + 2000), "filter", s.cycle(t + 3583, 32) - start - 27,
+          s.cycle(t + 3583, 32) - start - 27)
+    s.add(s.cycle(t), "fail", t, 0, 0b0001)
+    base = t + 3700
+    # The first run fails in period T + 3550 and the ring leaves the re-run waiting, so the offer
+    # is withdrawn when period T + 3564 opens.
+    t, start = late_start(s, base, 0x001, 3523)
+    s.add(s.cycle(t + 2000), "filter", s.cycle(t + 3550, 32) - start - 27,
+          s.cycle(t + 3550, 32) - start - 27)
+    s.add(s.cycle(t), "fail", t, 0, 0b0001)
+    s.add(start + 8, "ring", 3000, 3000, 20, 20)
+    return t + 3700
+
+
+def deadline_passes(s, base):
+    """Twelve-channel events started late, whose last passes meet the read deadline."""
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # The ring takes a pass every 2,003 cycles, so the ninth pass is still offered when period
+    # T + 3564 opens and the last four channels are cut.
+    t, start = late_start(s, base, ALL, 3303)
+    s.add(s.cycle(t + 2000), "ring", 2000, 2000, 20, 20)
+    base = t + 3700
+    # Four passes hold every pass id until period T + 3564, so the fifth would ask for its hold
+    # one period after the last allowed offer and is cut instead.
+    t, start = late_start(s, base, ALL, 3303)
+    s.add(s.cycle(t + 2000), "filter", s.cycle(t + 3564, 20) - start - 27,
+          s.cycle(t + 3564, 20) - start - 27)
+    return t + 3700
+
+
+def deadline_edge(s, base):
+    """The second pass of a two-channel event offered at both sides of the read deadline."""
+    s.add(s.cycle(base), "failrate", 0, 0)
+    # second offer cycle (period after T, offset) and ring wait for it
+    cases = (
+        (3563, 30, 4),     # offered and taken in the last allowed period
+        (3563, 40, 1000),  # offered in the last allowed period, withdrawn in the next
+        (3563, 63, 1),     # taken in the first cycle of period T + 3564
+        (3564, 2, 4),      # held in the first cycle of period T + 3564, cut before the offer
+        (3564, 30, 4),     # first pass still offered when period T + 3564 opens, both cut
+    )
+    for period, offset, wait in cases:
+        t, start = late_start(s, base, 0x003, 3503)
+        # The first pass is offered 3 cycles after the start and the second 3 cycles after the
+        # first is taken.
+        second = s.cycle(t + period, offset)
+        first_wait = second - 3 - (start + 3)
+        s.add(s.cycle(t + 2000), "ring", first_wait, first_wait, 20, 20)
+        s.add(second - 2, "ring", wait, wait, 20, 20)
+        base = t + 3700
+    s.add(s.cycle(base), "ring", 4, 40, 20, 200)
+    s.add(s.cycle(base), "filter", 20, 400)
+    s.add(s.cycle(base), "failrate", 3, 2)
+    return base + 10
+
+
 def drained(s, base):
     """Every record so far has left, before the resets that discard events in flight."""
     s.add(s.cycle(base), "drain")
@@ -446,7 +522,8 @@ def main():
     for scenario in (basic, pileup, join_race, store, refusals, queue_full, stalled_output,
                      overrun, retry_positions, retry_next_event, retry_overrun,
                      retry_start_race, retry_charge, retry_backpressure, random_mix,
-                     retry_latency, drained, retry_reset):
+                     retry_latency, deadline_rerun, deadline_passes, deadline_edge, drained,
+                     retry_reset):
         base = scenario(s, base)
     base = reset_mid_traffic(s, base)
     s.add(s.cycle(base), "end")

@@ -137,6 +137,7 @@ module tb_sched;
   int result_fail_percent = 3;
   logic overrun_on_fail = 1'b0;  // overrun in the cycle of the next forced failing result
   logic offer_open = 1'b0;
+  lh_pass_cmd_t offer;  // command of the open offer
 
   // record presentation
   logic presented = 1'b0;
@@ -375,8 +376,21 @@ module tb_sched;
       end
 
       // RING ACCEPT
+      // The scheduler withdraws an offer that reaches its read deadline, and the ring then forgets
+      // its own wait.
+      if (!pass_valid && offer_open) begin
+        offer_open  = 1'b0;
+        accept_wait = -1;
+        $fwrite(log_fd, "%0d PW %0d %0d %0d\n", cycle, offer.id, offer.ch, offer.t);
+      end
+      if (pass_valid && (now - pass.t >= SidxW'(DeadlineLag))) begin
+        $display("ERROR pass of T %0d offered in period %0d, after its window is overwritten",
+                 pass.t, now);
+        errors++;
+      end
       if (pass_valid && !offer_open) begin
         offer_open = 1'b1;
+        offer = pass;
         $fwrite(log_fd, "%0d PO %0d %0d %0d\n", cycle, pass.id, pass.ch, pass.t);
       end
       if (pass_valid) begin
