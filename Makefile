@@ -42,6 +42,7 @@ test-units:
 
 test-model:
 	$(PYTHON) dv/model/test_model.py
+	$(PYTHON) dv/model/lh_class_model.py --self-test
 
 accept: accept-top
 

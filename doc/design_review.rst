@@ -85,7 +85,7 @@ the test plan.
      - serious
      - A per-input code, affine or logarithmic, and a floating-point network trained on the
        same codes.
-     - not built (classifier)
+     - top test ``class_accept`` (reduced count; the full count is in ``make accept``)
    * - DR11
      - Two check failures near the deadline: the overrun flags only channels not yet read, so
        a pending retry reads an overwritten window and leaves unflagged.
@@ -144,7 +144,7 @@ the test plan.
      - serious
      - The class is "not valid" whenever the classifier set is degraded, including when the
        error is found during that event's own inference.
-     - not built (classifier)
+     - top test ``class_directed`` (3-bit flip of a weight word landing inside one inference)
    * - R6
      - A re-run can start only after the failed pass's result, a full pass latency after it
        entered the pipeline, and up to three further passes are issued ahead of it. One

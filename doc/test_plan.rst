@@ -61,10 +61,19 @@ Top-level tests
      - One event through every channel in both variants, and the register map.
    * - ``physics``
      - Fast and slow pulses on baselines of -6,000, 0 and +2,000 LSB against the
-       double-precision filter (DR8, DR9, R2).
+       double-precision filter (DR8, DR9, R2). Onsets are 1,600 samples apart, so no other
+       trigger falls in a window, but the tail of a slow pulse reaches the next window. Above
+       SNR 20 the amplitudes must agree within 0.3% rms and every delay of an event must
+       equal the double-precision argmax on 99% of the events.
    * - ``burst_500``
      - Poisson triggers at 500 events/s with no overflow record (DR1), with backpressure and
        a long stall in -R.
+   * - ``burst_reload``
+     - Poisson triggers at 500 events/s while channel sets are reloaded over APB in turn,
+       alternating the same and new contents, and the scrub walk runs. Loads either fall
+       between events or span the passes of one, whose reloaded channel then reports "no
+       coefficients". Every record must be exactly predictable and equal the model's, and at
+       the end every channel set must be valid and none degraded.
    * - ``burst_high``
      - Triggers above the capacity, with and without backpressure: overflow records and
        contiguous sequence numbers.
@@ -79,19 +88,137 @@ Top-level tests
      - Reset in mid-traffic with pulses inside and after the first 512 samples (DR4).
    * - ``dr12_first_cycle``, ``reset_in_flight``
      - Accesses in the first cycle after the internal reset, and a reset with jobs in flight.
+   * - ``checks_clean``
+     - Clean frames of every kind fire no check: noise only, tiny and full-scale pulses on
+       baselines of -6,000 to +2,000 LSB, and a saturated channel. No record carries the
+       retried flag, and CNT_RETRY and CNT_CHECK_FAIL read zero.
+   * - ``upset_campaign``
+     - Random single-bit upsets in the registers and RAM words of the transform and the filter,
+       100 in ``make test`` and 2,000 in ``make accept``. At least 99% of the upsets that move
+       an amplitude by more than 0.1% must be caught, and every miss is listed (DR7). See
+       Upsets below.
+   * - ``dr7_product_flip``
+     - Bit 9 or 10 of Re Y in a bin above 20 is flipped on its way from the filter to the
+       inverse transform. The pass must be re-run, and the record must carry the retried flag
+       with the values of a clean pass (DR7).
+   * - ``forced_checks``
+     - Check verdicts forced to fail once or twice. One failure gives the retried flag and
+       clean values, two give check failed and retried, and both set EVENT_FLAGS bit 2.
+       CNT_RETRY and CNT_CHECK_FAIL must count the re-runs and the failed results.
+   * - ``dr11_deadline``
+     - A burst whose first passes all fail, so later events run into their overwrite with
+       re-runs pending. A channel without a final result at the overwrite must carry the
+       overrun flag and zero values, and a dropped re-run the overrun flag alone (DR11).
+   * - ``store_flips``, ``store_unc_read``
+     - 1- and 2-bit errors in store words are corrected, counted, logged and written back, so
+       the RAM model holds the clean word again. 3-bit errors mark the set degraded in
+       SET_DEGRADED and flag the channel in the next record. In ``store_unc_read`` the bad word
+       is a bin that the filter reads. The exhaustive sweep is in ``unit-cstore``.
+   * - ``class_accept``
+     - Bulk nuclear recoils, bulk electron recoils, surface events, glitches and pile-up over
+       SNR 20 to 2,000 with the trained classifier set. CLASS must equal the model on every
+       record and the floating-point network on at least 98% of them, and mismatches are
+       printed (DR10). 100 events in ``make test``, 10,000 in ``make accept``.
+   * - ``class_directed``
+     - CLASS 15 before the classifier set is loaded, CLASS 15 on the event whose inference
+       reads a weight word with a 3-bit error and on the next one, with SET_DEGRADED bit 12 set
+       (R5), a reload with rotated outputs that changes every class, a 2-bit error read by an
+       inference that changes nothing, and the first set loaded again.
+   * - ``class_r``
+     - In -R the classifier load is refused and every record carries CLASS 15.
+
+Acceptance runs
+---------------
+
+``make accept`` runs the top-level tests at full counts. Every test is cut into simulations of
+about 60 million cycles, each with its own seed, and these run longest first on every core
+of the machine. The runner prints the shards and the expected CPU and wall time of every test
+before it starts, and the measured simulation rate at the end. ``run_top.py --plan --accept``
+prints the plan alone.
+
+An unequal delay is explained by ``physics.py misses CASE_DIR``, which reruns the channel in
+the bit-accurate model and in double precision. It prints the coarse peak, the reference's
+values at the two indices and the refined sums, and says whether the coarse peak was more
+than one sample from the argmax, the stored coefficients already reverse the order, or the
+fixed-point refinement does.
+
+Upsets
+------
+
+The upset tests run on a second top-level build in which every ``*_q`` register below
+``lh_fft`` and ``lh_of`` can be written by name through VPI, and which leaves out the design's
+own assertions, because an upset breaks the invariants they state. The register list comes
+from Verilator's JSON output, and the sizes from the simulator itself.
+
+A campaign event carries pulses on all twelve channels, 450 samples after the previous one.
+Each event gets one upset: a random channel, a cycle up to 9,000 cycles after the issue of that
+channel's first pass (about its latency), and a random bit, weighted by size, of a register
+(80%) or of a RAM word (20%). A flop reloads at its next edge, so a register upset lasts one
+cycle unless the register holds. The testbench also logs every pass command and every
+channel result at the scheduler's input, so the first run of a retried pass shows what the
+record would have carried without the checks. Every upset is scored against the model's clean
+record:
+
+* caught: the channel is retried and the record equals the clean one;
+* flagged: the channel carries the check-failed flag;
+* harmless: the record equals the clean one;
+* small change: no flag, some value differs, and no amplitude moved by more than 0.1%;
+* false alarm: a retry although no result changed;
+* missed: an amplitude moved by more than 0.1% without a flag, a retried record still differs,
+  or the upset stopped the pipeline.
+
+An upset moves an amplitude if its first run or the record differs from the clean amplitude by
+more than 0.1%. The catch rate is the share of those that were caught or flagged. An upset
+that stops the pipeline is a miss. After a stop or a miss the run starts again from reset with
+the upsets still to come, because a missed upset can leave wrong state behind that spoils
+every later event.
+
+We ran the 2,000-upset campaign once on the design with the checks and the retry, before the
+re-run charge of 120 periods was added to admission. One of its 40 runs was repeated after
+the restart on a miss was added, because one upset had spoiled the rest of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15
+
+   * - Outcome
+     - Upsets
+   * - caught
+     - 120
+   * - flagged
+     - 45
+   * - false alarm
+     - 101
+   * - harmless
+     - 1,610
+   * - small change
+     - 106
+   * - missed
+     - 18
+
+101 of the 119 amplitude-moving upsets were caught or flagged (84.9%), below the 99% target.
+The misses fall into three groups:
+
+* seven upsets in the transform's delay lines (six in the shift-register lines of stage pairs 2
+  to 4 and one in a read pointer of pair 1) moved an amplitude by 0.1 to 0.35% and passed
+  every check;
+* ten upsets in pipeline tags, delay-line track registers, a twiddle register, a RAM read
+  register, the inverse split's beat counter and the split's slot register stopped the
+  pipeline, so the passes after them were lost to overruns;
+* one upset of the filter's header state (``u_of.u_product.hdr_state_q``) left wrong values
+  after the re-run and in every later pass.
+
+71 of the 101 false alarms were in the filter, 36 of them in the check buffers, which hold
+only the check copy of ``Y``. The 100-upset run of ``make test`` on the later design caught 1
+of 4 amplitude-moving upsets.
 
 Planned tests
 -------------
 
 These cases belong to parts that are not built yet. Each rule is already in the specification.
 
-* Upset campaign: 2,000 forced registers in the transform and the filter, at least 99% of the
-  amplitude-moving upsets caught and re-run, misses listed per register group (DR7).
 * Upsets in a neighbour's refinement accumulator and in the baseline register caught by their
   duplicates (R3).
-* A double check failure near the deadline flags the pending retry as overrun (DR11).
-* A 3-bit error in a classifier weight word gives CLASS 15 on the same event (R5), and the
-  classifier acceptance over SNR 20 to 2,000 (DR10).
 * -R with a one-in-five sink, a 4 ms stall during a raw readout, and a long run with every event
   selected (DR5, DR6).
 * The synthesized netlist in Icarus with one copy of a voted register forced (R1).

@@ -7,6 +7,9 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import lh_class_model  # noqa: E402
+
 # CONSTANTS
 NUM_CH = 12
 PERIOD_CYCLES = 128
@@ -22,6 +25,7 @@ RETRY = 120  # reserve for one re-run, FIRST_PASS + 3 * PASS
 QUEUE_DEPTH = 16
 FFT_N = 1024
 NUM_BINS = 1025
+REFINE_REACH = 2  # candidates on each side of the coarse peak
 CH_SET_WORDS = 1028
 CH_CRC_WORD = 1027
 CLASS_CRC_WORD = 463
@@ -81,8 +85,11 @@ for _k in range(FIR_TAPS):
 # channel flag bits
 FLAG_NO_COEF = 1 << 0
 FLAG_SATURATED = 1 << 5
+FLAG_CHECK_FAIL = 1 << 3
+FLAG_RETRIED = 1 << 6
 FLAG_DISABLED = 1 << 7
 EVENT_FLAG_PILEUP = 1 << 0
+EVENT_FLAG_RETRY = 1 << 2
 
 
 def signed(value, width):
@@ -281,6 +288,14 @@ def refine_sum(yc_re, yc_im, n):
     return int(terms.sum())
 
 
+def refine_peak(yc_re, yc_im, nc):
+    """Refined index and its sum over the candidates nc - 2 to nc + 2, the first on ties."""
+    candidates = [(nc + d) % 2048 for d in range(-REFINE_REACH, REFINE_REACH + 1)]
+    sums = [refine_sum(yc_re, yc_im, n) for n in candidates]
+    best = max(sums)
+    return candidates[sums.index(best)], best
+
+
 def round_half_even_pow2(num, den_shift):
     """num / 2^den_shift rounded to nearest, ties to even (Python ints)."""
     if den_shift <= 0:
@@ -353,10 +368,7 @@ def run_passes(windows, sets, delay_min, delay_max):
     results = []
     for b, cs in enumerate(sets):
         nc = coarse_peak(mant[b], exps[b], int(delay_min[b]), int(delay_max[b]))
-        candidates = [(nc - 1) % 2048, nc, (nc + 1) % 2048]
-        sums = [refine_sum(yc_re[b], yc_im[b], n) for n in candidates]
-        best = max(sums)
-        n_star = candidates[sums.index(best)]
+        n_star, best = refine_peak(yc_re[b], yc_im[b], nc)
         a = int(e_x[b]) + cs.h_exp - 11
         amp = sat_int(rhe_int(best, -a) if a < 0 else best << a, 32)
 
@@ -377,8 +389,8 @@ def crc_words(words):
     return zlib.crc32(data) & 0xFFFFFFFF
 
 
-def event_record(seq, ts, t, fired, event_flags, channels):
-    words = [(1 << 28) | (CLASS_NOT_VALID << 24) | ((event_flags & 0xFF) << 16) | EVENT_WORDS,
+def event_record(seq, ts, t, fired, event_flags, channels, event_class=CLASS_NOT_VALID):
+    words = [(1 << 28) | (event_class << 24) | ((event_flags & 0xFF) << 16) | EVENT_WORDS,
              seq & 0xFFFFFFFF, ts & 0xFFFFFFFF, ((fired & 0xFFF) << 16) | ((ts >> 32) & 0xFFFF),
              t & 0xFFFFFFFF]
     for ch in channels:
@@ -787,10 +799,15 @@ def apply_apb(ops, segments, store, variant, notes):
                 words = store.words[target]
                 crc_word = CLASS_CRC_WORD if target == CLASS_SET else CH_CRC_WORD
                 words[crc_word] = cs_crc
-                ok = target != CLASS_SET and set_crc(words) == cs_crc
+                if target == CLASS_SET:
+                    ok = lh_class_model.set_crc(words) == cs_crc
+                else:
+                    ok = set_crc(words) == cs_crc
                 done_hi = op.start_hi + READBACK_BOUND
                 if ok:
-                    store.versions.append(parse_set(words))
+                    store.versions.append(
+                        lh_class_model.parse_set(words[:CLASS_CRC_WORD + 1])
+                        if target == CLASS_SET else parse_set(words))
                     store.timelines[target].change(op.start_lo, done_hi, len(store.versions) - 1)
                 else:
                     notes.append(f'commit of set {target} at cycle {op.start_lo} fails its CRC')
@@ -1143,6 +1160,74 @@ def build_channels(seg, trig, choice, cache):
     return channels
 
 
+# CLASSIFIER
+# An inference may still hold the classifier set this many periods after the latest time the
+# model gives for the record, which leaves room for the 2,200 cycles of one inference and more.
+CLASS_LATE = 40
+
+
+def event_classes(seg, trig, store, channels):
+    """Every CLASS the record may carry: the inference holds the classifier set at some point
+    between the start of the event and its record, and a set that is not valid gives 15."""
+    lo = period_cycle(seg, trig.t + START_LAG)
+    hi = period_cycle(seg, trig.emit_hi + CLASS_LATE)
+    out = []
+    for state in store.timelines[CLASS_SET].possible(lo, hi):
+        if state == UNKNOWN:
+            trig.exact = False
+            trig.reasons.append('classifier set content unknown')
+            continue
+        k = CLASS_NOT_VALID if state is None else lh_class_model.classify(
+            store.versions[state], lh_class_model.channel_features(channels))
+        if k not in out:
+            out.append(k)
+    return out or [CLASS_NOT_VALID]
+
+
+def store_flips(stim, store, notes):
+    """Bit flips in the store. Three or more flipped bits in a classifier word leave the set
+    degraded from the flip on, which gives CLASS 15 as a set that is not valid does. One or two
+    are corrected and change nothing."""
+    for cycle, target, word, bits, *_ in stim.get('store_flips', []):
+        if target != CLASS_SET:
+            raise ValueError('the model follows flips in the classifier set only')
+        if len(set(bits)) >= 3:
+            store.timelines[CLASS_SET].change(int(cycle), int(cycle), None)
+            notes.append(f'classifier word {word} uncorrectable from cycle {cycle}')
+
+
+# CHECK FAILURES
+def apply_check_failures(seg, triggers, failures):
+    """Check failures that a test forces or injects, each with its segment, SEQ, channel and
+    number of failed passes. A pass that fails once is re-run and reports the values of the
+    re-run with the retried flag. A second failure adds the check-failed flag, and the values
+    are those of the second pass. A channel without a pass ignores them. Returns the passes
+    re-run and the failed checks."""
+    wanted = {(int(f['seq']), int(f['channel'])): int(f['failures'])
+              for f in failures if int(f.get('segment', 0)) == seg.index}
+    retries = failed = 0
+    for trig in triggers:
+        if trig.channels is None or trig.words is None:
+            continue
+        hit = False
+        for c, ch in enumerate(trig.channels):
+            count = min(wanted.get((trig.seq, c), 0), 2)
+            if count == 0 or ch['flags'] & (FLAG_NO_COEF | FLAG_DISABLED):
+                continue
+            ch['flags'] |= FLAG_RETRIED | (FLAG_CHECK_FAIL if count == 2 else 0)
+            retries += 1
+            failed += count
+            hit = True
+        if hit:
+            flags = ((trig.words[0] >> 16) & 0xFF) | EVENT_FLAG_RETRY
+            trig.words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags, trig.channels,
+                                      (trig.words[0] >> 24) & 0xF)
+            if trig.alternatives:
+                trig.exact = False
+                trig.reasons.append('check failures meet a record with alternatives')
+    return retries, failed
+
+
 def records_of_segment(seg, triggers, store, timeline, cut_period):
     # a begin that may meet a held set leaves the load pending, and word writes made before
     # the hold is surely released may be refused
@@ -1194,7 +1279,14 @@ def records_of_segment(seg, triggers, store, timeline, cut_period):
         flags = EVENT_FLAG_PILEUP if trig.pileup else 0
         base = [opt[0] for opt in options]
         trig.channels = build_channels(seg, trig, base, cache)
-        trig.words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags, trig.channels)
+        classes = event_classes(seg, trig, store, trig.channels)
+        trig.words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags, trig.channels,
+                                  classes[0])
+        if len(classes) > 1:
+            trig.exact = False
+            trig.reasons.append('classifier set changes near the inference')
+            trig.alternatives = [event_record(trig.seq, trig.ts, trig.t, trig.fired, flags,
+                                              trig.channels, k) for k in classes]
         uncertain = [c for c, opt in enumerate(options) if len(opt) > 1]
         if uncertain:
             trig.exact = False
@@ -1207,9 +1299,11 @@ def records_of_segment(seg, triggers, store, timeline, cut_period):
                     combos = [combo[:c] + [o] + combo[c + 1:] for combo in combos for o in options[c]]
                 for combo in combos:
                     chans = build_channels(seg, trig, combo, cache)
-                    words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags, chans)
-                    if words not in trig.alternatives:
-                        trig.alternatives.append(words)
+                    for k in event_classes(seg, trig, store, chans):
+                        words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags,
+                                             chans, k)
+                        if words not in trig.alternatives:
+                            trig.alternatives.append(words)
 
     # presence around a reset, records leave as a prefix in sequence order
     gone = False
@@ -1271,6 +1365,7 @@ def model_case(case_dir):
     schedule_apb(ops, stim['first_beat_cycle'], offsets[0], stim.get('resets', []))
     store = StoreState(words=[[0] * CH_SET_WORDS for _ in range(NUM_SETS)])
     timelines = apply_apb(ops, segments, store, variant, notes)
+    store_flips(stim, store, notes)
 
     physics = None
     if 'physics' in stim:
@@ -1281,6 +1376,7 @@ def model_case(case_dir):
     out_records = []
     summary = []
     trigger_counts = []
+    retry_counts = []
     for seg, timeline in zip(segments, timelines):
         arrivals, _ = trigger(seg, timeline)
         disturbed = [((lo - seg.base - seg.offset0) // PERIOD_CYCLES,
@@ -1289,6 +1385,8 @@ def model_case(case_dir):
         trigger_writes(seg, timeline, arrivals, triggers, notes)
         cut_period = None if seg.cut is None else (seg.cut - seg.base - seg.offset0) // PERIOD_CYCLES
         records_of_segment(seg, triggers, store, timeline, cut_period)
+        retry_counts.append(apply_check_failures(seg, triggers,
+                                                 stim.get('check_failures', [])))
         trigger_counts.append(len(triggers))
         for trig in triggers:
             if trig.present == 'no':
@@ -1329,6 +1427,8 @@ def model_case(case_dir):
         overflow=sum(1 for t in last_records if not t.admitted),
         bus_errors=last.bus_errors,
         seq_next=trigger_counts[-1],
+        retries=retry_counts[-1][0],
+        check_failures=retry_counts[-1][1],
         exact=all(t.exact and t.present == 'yes' for t in last_records),
     )
     events = []

@@ -25,6 +25,7 @@ COINC_WINDOW = 15
 FIRST_BEAT_CYCLE = 200
 LOAD_SPACING = 112                     # periods between the begins of two initial loads
 LOAD_START = 8
+PHYSICS_SPACING = 1600                 # onset to onset, the window after T plus the trigger lag
 
 
 def channel_layout():
@@ -145,6 +146,77 @@ def load_ops(period, target, words, words_per_period=None):
     return ops, p
 
 
+# LOADS DURING A BURST
+REG_CS_STATUS = 0x314
+REG_SET_LOADING = 0x31C
+REG_SET_DEGRADED = 0x320
+TRIGGER_LAG = (-24, 96)                # T against the pulse onset, in samples, with margin
+LOAD_PERIODS = 110                     # one burst load and its read-back, worst case
+RELOAD_SCALES = (1.0, 0.5, 0.5, 1.0)   # a channel alternates between same and new contents
+
+
+def pass_spans(onsets):
+    """Periods in which some pass may be issued or held, merged over overlapping events."""
+    charge = lm.charge_of(lm.NUM_CH)
+    busy = 0
+    spans = []
+    for onset in sorted(onsets):
+        first = int(onset) + TRIGGER_LAG[0] + lm.START_LAG - 2
+        start = max(busy, int(onset) + TRIGGER_LAG[1] + lm.START_LAG)
+        busy = start + charge
+        last = busy + 8
+        if spans and first <= spans[-1][1] + 1:
+            spans[-1][1] = max(spans[-1][1], last)
+        else:
+            spans.append([first, last])
+    return spans
+
+
+def spread_load_ops(start, stop, target, words):
+    """A load whose word writes are spread evenly over periods start to stop, with the commit
+    in period stop + 1."""
+    ops = [[start, 'W', lm.REG_CS_CMD, (1 << 8) | target], [start, 'W', lm.REG_CS_ADDR, 0]]
+    for index, word in enumerate(words):
+        period = start + index * (stop + 1 - start) // len(words)
+        ops.append([period, 'W', lm.REG_CS_WDATA_LO, word & 0xFFFFFFFF])
+        ops.append([period, 'W', lm.REG_CS_WDATA_HI, word >> 32])
+    ops.append([stop + 1, 'W', lm.REG_CS_CRC, lm.set_crc(words)])
+    ops.append([stop + 1, 'W', lm.REG_CS_CMD, (2 << 8) | target])
+    return ops
+
+
+def reload_plan(onsets, layout, begin, end):
+    """Loads of rotating channels from period begin on, for the spans that open before end.
+    A load either fits in a gap between pass spans, or begins just before a span and commits
+    after it, so the channel's passes in that span find no coefficients. No load meets a
+    pass's set hold, which keeps every record exactly predictable. Returns the ops, the
+    number of loads and the period after which none is in progress."""
+    spans = pass_spans(onsets)
+    ops = []
+    count = 0
+    cursor = begin
+    previous = -1
+    for index, (first, last) in enumerate(spans):
+        following = spans[index + 1][0] if index + 1 < len(spans) else last + 4 * LOAD_PERIODS
+        if first > end:
+            break
+        target = count % lm.NUM_CH
+        scale = RELOAD_SCALES[(count // lm.NUM_CH) % len(RELOAD_SCALES)]
+        across = index % 3 == 1
+        start = first - 4 if across else max(cursor, last + 2)
+        if across and start > max(cursor, previous + 1) and last + LOAD_PERIODS // 2 < following:
+            ops += spread_load_ops(start, last + 1, target, quantize_set(layout[target], scale))
+            cursor = last + 2 + LOAD_PERIODS // 2
+            count += 1
+        elif not across and start + LOAD_PERIODS < following:
+            load, _ = load_ops(start, target, quantize_set(layout[target], scale))
+            ops += load
+            cursor = start + LOAD_PERIODS
+            count += 1
+        previous = last
+    return ops, count, cursor
+
+
 # TRIGGER SETUP
 def trigger_thresholds(layout, rng):
     """Thresholds at a fixed number of standard deviations of the FIR output on noise."""
@@ -262,10 +334,11 @@ def write_stim(path, stim):
 
 
 # CASE KINDS
-def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c'):
+def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c', periods_only=False):
     rng = np.random.default_rng(seed)
     layout = channel_layout()
-    thresholds = trigger_thresholds(layout, np.random.default_rng(seed + 1000))
+    thresholds = [0] * lm.NUM_CH if periods_only else \
+        trigger_thresholds(layout, np.random.default_rng(seed + 1000))
     stim = base_stim(seed, variant, beat_offsets(rng))
     coinc = None
     if kind == 'pileup':
@@ -292,7 +365,7 @@ def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c'):
     elif kind == 'physics':
         onset = first + 200
         for _ in range(events):
-            onset += 2600 + rng.uniform(0, 8)
+            onset += PHYSICS_SPACING + rng.uniform(0, 8)
             pulses.append((onset, event_amplitudes(rng, 40, 5000)))
     elif kind in ('burst', 'burst_bp', 'burst_stall'):
         onset = first + 200
@@ -300,6 +373,20 @@ def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c'):
         for _ in range(events):
             onset += rng.exponential(1.0 / per_period)
             pulses.append((onset, event_amplitudes(rng, 400, 4000)))
+    elif kind == 'burst_reload':
+        onset = first + 200
+        per_period = rate / SAMPLE_RATE
+        for _ in range(events):
+            onset += rng.exponential(1.0 / per_period)
+            pulses.append((onset, event_amplitudes(rng, 400, 4000)))
+        loads, count, done = reload_plan([p[0] for p in pulses], layout, first + 200,
+                                         int(pulses[-1][0]))
+        stim['apb'] += loads
+        stim['reloads'] = count
+        stim['apb'] += [[done, 'R', lm.REG_SET_VALID, [0xFFF, 0xFFF]],
+                        [done, 'R', REG_SET_LOADING, [0, 0x1FFF]],
+                        [done, 'R', REG_SET_DEGRADED, [0, 0xFFF]],
+                        [done, 'R', REG_CS_STATUS, [0, 0x7]]]
     elif kind == 'pileup':
         onset = first + 200
         for _ in range(max(events, 1)):
@@ -366,6 +453,8 @@ def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c'):
         raise ValueError(f'unknown kind {kind}')
 
     periods = int(max(p[0] for p in pulses)) + tail
+    if periods_only:
+        return periods
     if kind == 'burst_stall':
         # a 4 ms stall of the sink in the middle of the traffic
         middle = int(pulses[len(pulses) // 2][0])
@@ -379,9 +468,117 @@ def make_case(case_dir, kind, events=1, seed=1, rate=500.0, variant='c'):
     return finish_case(case_dir, stim, samples, sat, layout)
 
 
+# DELAY MISSES
+def explain_delay(window, params, delay_min=0, delay_max=N - 1):
+    """Reruns one channel window in the bit-accurate model and in double precision, with the
+    set that the physics cases load, and names the cause when the two delays differ."""
+    window = np.asarray(window, dtype=np.int64)
+    h, _, _ = filter_design(params)
+    cs = lm.parse_set(quantize_set(params))
+    if delay_min > delay_max:
+        delay_min, delay_max = 0, N - 1
+
+    # bit-accurate pass, kept apart to see the coarse peak and the refinement sums
+    baseline = int(window[:512].sum()) >> 9
+    x = window - baseline
+    x_re, x_im, e_x = lm.forward_transform(x[None, :])
+    h_re, h_im = cs.h_re.copy(), cs.h_im.copy()
+    h_re[0] = h_im[0] = 0
+    xh_re = x_re * h_re - x_im * h_im
+    xh_im = x_re * h_im + x_im * h_re
+    yp_re, yp_im = lm.rhe(xh_re, 16), lm.rhe(xh_im, 16)
+    yc_re, yc_im = lm.rhe(xh_re[0], 8), lm.rhe(xh_im[0], 8)
+    mant, exps = lm.inverse_transform(yp_re, yp_im, e_x + cs.h_exp + 16)
+    nc = lm.coarse_peak(mant[0], exps[0], delay_min, delay_max)
+    candidates = [(nc + d) % N for d in range(-lm.REFINE_REACH, lm.REFINE_REACH + 1)]
+    scale = 2.0 ** (int(e_x[0]) + cs.h_exp - 19)
+    sums = [lm.refine_sum(yc_re, yc_im, n) for n in candidates]
+    n_star, _ = lm.refine_peak(yc_re, yc_im, nc)
+
+    # double precision with the exact filter and with the stored coefficients
+    y_ref = np.fft.irfft(np.fft.rfft(window.astype(np.float64)) * h, N)
+    n_ref = delay_min + int(np.argmax(y_ref[delay_min:delay_max + 1]))
+    h_stored = (cs.h_re + 1j * cs.h_im) * 2.0 ** cs.h_exp
+    h_stored[0] = 0.0
+    y_stored = np.fft.irfft(np.fft.rfft(x.astype(np.float64)) * h_stored, N)
+
+    out = dict(coarse=nc, refined=n_star, reference=n_ref,
+               y_ref={n: float(y_ref[n]) for n in {n_ref, n_star}},
+               y_stored={n: float(y_stored[n]) for n in {n_ref, n_star}},
+               y_fixed={n: s * scale for n, s in zip(candidates, sums)})
+    if n_ref == n_star:
+        out['cause'] = 'none'
+    elif min((nc - n_ref) % N, (n_ref - nc) % N) > lm.REFINE_REACH:
+        out['cause'] = f'coarse peak more than {lm.REFINE_REACH} samples from the argmax'
+    elif y_stored[n_star] >= y_stored[n_ref]:
+        out['cause'] = 'near-tie decided by the stored coefficients'
+    else:
+        out['cause'] = 'precision of the refinement'
+    out['y_fixed'][n_ref] = lm.refine_sum(yc_re, yc_im, n_ref) * scale
+    return out
+
+
+def design_delays(case_dir):
+    """DELAY of every channel of the event records a simulation wrote, by SEQ."""
+    delays = {}
+    path = Path(case_dir) / 'records.txt'
+    if not path.exists():
+        return None
+    for line in path.read_text().splitlines():
+        words = [int(w, 16) for w in line.split() if not w.startswith('#')]
+        if len(words) >= lm.EVENT_WORDS and words[0] >> 28 == 1:
+            delays[words[1]] = [lm.signed(words[7 + 4 * c] >> 16, 16) for c in range(lm.NUM_CH)]
+    return delays
+
+
+def delay_misses(case_dir):
+    """Every channel of a physics case whose delay differs from the reference: the delay of the
+    simulated record where the case holds one, else the bit-accurate model's."""
+    case_dir = Path(case_dir)
+    stim = json.loads((case_dir / 'stim.json').read_text())
+    model = json.loads((case_dir / 'model.json').read_text())
+    samples, _ = lm.read_adc(case_dir / 'adc.hex', stim['periods'])
+    layout = stim['physics']['channels']
+    design = design_delays(case_dir)
+    misses = []
+    for record in model['records']:
+        if record['type'] != 'event' or not record['exact'] or 'channels' not in record:
+            continue
+        t = record['T']
+        for c, ch in enumerate(record['channels']):
+            if 'delay_ref' not in ch or ch['flags'] & (lm.FLAG_NO_COEF | lm.FLAG_DISABLED):
+                continue
+            delay = ch['delay']
+            if design is not None:
+                delay = design.get(record['seq'], [None] * lm.NUM_CH)[c]
+            if delay == ch['delay_ref']:
+                continue
+            window = samples[t - 512:t + 1536, c]
+            info = explain_delay(window, layout[c])
+            info.update(seq=record['seq'], channel=c, snr=ch['snr'], delay=delay,
+                        model_delay=ch['delay'], delay_ref=ch['delay_ref'])
+            misses.append(info)
+    return misses
+
+
+def print_misses(misses):
+    for m in misses:
+        n_ref, n_star = m['reference'], m['refined']
+        a, b = m['y_ref'][n_ref], m['y_ref'][n_star]
+        model = '' if m['delay'] == m['model_delay'] else f", model {m['model_delay']}"
+        print(f"SEQ {m['seq']} channel {m['channel']} SNR {m['snr']:.0f}: DELAY {m['delay']}"
+              f"{model}, reference {m['delay_ref']}, coarse {m['coarse'] - 512}. {m['cause']}")
+        print(f"  reference y {a:.6f} at {n_ref - 512} and {b:.6f} at {n_star - 512} "
+              f"(relative margin {(a - b) / abs(a):.2e})")
+        print(f"  stored coefficients {m['y_stored'][n_ref]:.6f} and {m['y_stored'][n_star]:.6f}, "
+              f"fixed point {m['y_fixed'][n_ref]:.6f} and {m['y_fixed'][n_star]:.6f}")
+
+
 def main(argv):
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest='command', required=True)
+    explain = sub.add_parser('misses')
+    explain.add_argument('case_dir', nargs='+')
     make = sub.add_parser('make-case')
     make.add_argument('case_dir')
     make.add_argument('--kind', required=True)
@@ -390,6 +587,11 @@ def main(argv):
     make.add_argument('--rate', type=float, default=500.0)
     make.add_argument('--variant', choices=('c', 'r'), default='c')
     args = parser.parse_args(argv[1:])
+    if args.command == 'misses':
+        misses = [m for case_dir in args.case_dir for m in delay_misses(case_dir)]
+        print_misses(misses)
+        print(f'{len(misses)} channel delays differ from the reference')
+        return 0
     report = make_case(args.case_dir, args.kind, args.events, args.seed, args.rate, args.variant)
     records = report['records']
     inexact = sum(1 for r in records if not r['exact'])

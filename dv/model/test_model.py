@@ -169,6 +169,31 @@ def record_packing():
     assert ovf[:6] == [0x20010007, 9, 0xEF012345, 0xABCD, 77, 3] and len(ovf) == 7
 
 
+# PEAK REFINEMENT
+@test
+def refinement_reaches_two_samples():
+    assert lm.TC[1792] == 46341 and lm.TS[1792] == -46341 and lm.TS[256] == 46341
+
+    # bin 256 with Yc = 1 - j gives S(n) = 2 * (Tc[256 n] + Ts[256 n]), largest at n = 1
+    yc_re = np.zeros(lm.NUM_BINS, dtype=np.int64)
+    yc_im = np.zeros(lm.NUM_BINS, dtype=np.int64)
+    yc_re[256], yc_im[256] = 1, -1
+    want = {2045: -185364, 2046: -131072, 2047: 0, 0: 131072, 1: 185364}
+    for n, value in want.items():
+        assert lm.refine_sum(yc_re, yc_im, n) == value, n
+    assert lm.refine_peak(yc_re, yc_im, 2047) == (1, 185364)
+    assert lm.refine_peak(yc_re, yc_im, 2046) == (0, 131072)
+
+    # bin 512 with Yc = 1 gives S(n) = 2 * Tc[512 n], so nc - 2 and nc + 2 tie above the rest
+    yc_re[256], yc_im[256] = 0, 0
+    yc_re[512] = 1
+    want = {512: 131072, 513: 0, 514: -131072, 515: 0, 516: 131072}
+    for n, value in want.items():
+        assert lm.refine_sum(yc_re, yc_im, n) == value, n
+    assert lm.refine_peak(yc_re, yc_im, 514) == (512, 131072)
+    assert lm.refine_peak(yc_re, yc_im, 2046) == (2044, 131072)
+
+
 # FILTER AGAINST THE PHYSICS REFERENCE
 @test
 def amplitude_and_delay_against_reference():

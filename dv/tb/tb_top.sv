@@ -138,6 +138,13 @@ module tb_top;
       .irq_i    (irq)
   );
 
+`ifdef LH_UPSET
+  lh_upset u_upset (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
+`endif
+
   // RESETS
   // rst_n is low at exactly the rising edges of each listed span
   string  case_dir;
@@ -174,6 +181,56 @@ module tb_top;
       rst_n = 1'b1;
     end
   end
+
+  // STORE BIT FLIPS
+  // tb_flips.txt holds lines of cycle, set, word, bit mask (hex) and mode. Mode 1 waits from
+  // that cycle for the next classifier grant of the store, so the flip lands inside an inference.
+`ifndef LH_PSD_R
+  task automatic store_flip(input int unsigned set, input int unsigned word,
+                            input int unsigned bit_index);
+    int unsigned address;
+    address = set * ChSetStride + word;
+    case (address / 2048)
+      0: u_dut.u_top.u_cstore.u_mem.g_bank[0].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      1: u_dut.u_top.u_cstore.u_mem.g_bank[1].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      2: u_dut.u_top.u_cstore.u_mem.g_bank[2].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      3: u_dut.u_top.u_cstore.u_mem.g_bank[3].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      4: u_dut.u_top.u_cstore.u_mem.g_bank[4].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      5: u_dut.u_top.u_cstore.u_mem.g_bank[5].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      default:
+      u_dut.u_top.u_cstore.u_mem.g_bank[6].u_ram.u_model.flip_bit(address % 2048, bit_index);
+    endcase
+  endtask
+
+  initial begin
+    string dir;
+    int fd;
+    longint at;
+    int unsigned set;
+    int unsigned word;
+    logic [63:0] mask;
+    int mode;
+
+    if ($value$plusargs("case=%s", dir)) begin
+      fd = $fopen({dir, "/tb_flips.txt"}, "r");
+      if (fd != 0) begin
+        while ($fscanf(
+            fd, "%d %d %d %h %d", at, set, word, mask, mode
+        ) == 5) begin
+          while (longint'(cycle) < at) @(negedge clk);
+          if (mode == 1) begin
+            do @(negedge clk); while (!u_dut.u_top.u_cstore.cls_gnt_o);
+          end
+          for (int b = 0; b < 64; b++) begin
+            if (mask[b]) store_flip(set, word, b);
+          end
+          $display("TB_NOTE %0d flipped set %0d word %0d mask %016x", cycle, set, word, mask);
+        end
+        $fclose(fd);
+      end
+    end
+  end
+`endif
 
   // END OF RUN AND WATCHDOG
   longint end_cycle;

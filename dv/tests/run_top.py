@@ -4,6 +4,7 @@ import concurrent.futures
 import json
 import math
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -16,7 +17,11 @@ PHYSICS = ROOT / "dv/model/physics.py"
 MODEL = ROOT / "dv/model/lh_model.py"
 DIRECTED = ROOT / "dv/tests/directed_case.py"
 PAIR = ROOT / "dv/tests/pair_case.py"
+CLASS_CASE = ROOT / "dv/tests/class_case.py"
 KNOWN = ROOT / "dv/tests/known_issues.txt"
+UPSET = ROOT / "dv/tests/upset_case.py"
+UPSET_VLT = ROOT / "dv/tb/lh_upset.vlt"
+UPSET_CPP = ROOT / "dv/tb/lh_upset.cpp"
 
 PERIOD = 128
 ARM_SAMPLE = 512
@@ -28,6 +33,11 @@ AMP_LIMIT = 0.003  # rms relative amplitude error above SNR 20
 DELAY_SHARE = 0.99
 POWER_ON_RESET = 4
 REG_EVENT_CYCLES = 0x028
+SIM_RATE = 60000  # cycles per CPU second of the top-level simulation with every core busy
+PREP_RATE = 25000  # periods per second of case generation and model
+SHARD_CYCLES = 60_000_000  # acceptance shard size, about 17 minutes of simulation
+ROUGH_PERIODS = 2600  # per event, for a generator that cannot estimate its case
+SETUP_PERIODS = 6000  # configuration, loads and the drain at the end
 
 APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4}
 FAULT_KINDS = {"drop": 0, "dup": 1, "bad_channel": 2}
@@ -51,6 +61,8 @@ TESTS = [
     dict(name="burst_500_bp_r", kind="burst_bp", variant="r", events=(40, 5000), rate=500,
          no_overflow=True),
     dict(name="burst_stall_r", kind="burst_stall", variant="r", events=(40, 2000), rate=500),
+    dict(name="burst_reload", kind="burst_reload", events=(24, 2000), rate=500,
+         no_overflow=True, all_exact=True, reloads=True),
     dict(name="burst_high", kind="burst", events=(300, 3000), rate=5000, want_overflow=True),
     dict(name="burst_high_bp", kind="burst_bp", events=(300, 3000), rate=5000,
          want_overflow=True),
@@ -66,6 +78,23 @@ TESTS = [
     dict(name="dr12_first_cycle", kind="dr12_first_cycle", own=True, events=(1, 1)),
     dict(name="reset_in_flight", kind="reset_in_flight", own=True, events=(1, 1)),
     dict(name="reset_in_flight_r", kind="reset_midrun", variant="r", events=(1, 1)),
+    # upset tests, most of them on the build with VPI access to the registers
+    dict(name="checks_clean", kind="upset", upset_kind="checks_clean", events=(4, 4)),
+    dict(name="upset_campaign", kind="upset", upset_kind="campaign", upset_build=True,
+         events=(100, 2000), shards=(4, 40)),
+    dict(name="forced_checks", kind="upset", upset_kind="forced", upset_build=True,
+         events=(5, 5)),
+    dict(name="dr7_product_flip", kind="upset", upset_kind="dr7", upset_build=True,
+         events=(6, 40), shards=(1, 4)),
+    dict(name="dr11_deadline", kind="upset", upset_kind="dr11", upset_build=True,
+         events=(24, 24)),
+    dict(name="store_flips", kind="upset", upset_kind="store", upset_build=True,
+         events=(1, 1)),
+    dict(name="store_unc_read", kind="upset", upset_kind="store_read", upset_build=True,
+         events=(1, 1)),
+    dict(name="class_accept", kind="class", events=(100, 10000), shards=(4, 40), classifier=True),
+    dict(name="class_directed", kind="class_directed", events=(1, 1)),
+    dict(name="class_r", kind="class", variant="r", events=(4, 4)),
 ]
 
 
@@ -93,8 +122,8 @@ def tb_sources():
     return [str(p.relative_to(ROOT)) for p in files]
 
 
-def build(variant, build_dir, dut_dir=None):
-    out = build_dir / variant
+def build(variant, build_dir, dut_dir=None, upset=False):
+    out = build_dir / (f"{variant}_upset" if upset else variant)
     out.mkdir(parents=True, exist_ok=True)
     binary = out / "tb_top"
     if dut_dir:
@@ -109,14 +138,19 @@ def build(variant, build_dir, dut_dir=None):
                "-o", "../tb_top"]
     if variant == "r":
         command.append("+define+LH_PSD_R")
-    command += dut + tb_sources()
+    extra = []
+    if upset:
+        command += ["--vpi", "+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        extra = [str(UPSET_VLT.relative_to(ROOT)), str(UPSET_CPP)]
+    command += extra + dut + tb_sources()
 
     # skip the build when the binary is newer than every source and the command is unchanged
     stamp = out / "command.txt"
-    sources = [ROOT / f for f in dut + tb_sources() if (ROOT / f).is_file()]
+    sources = [ROOT / f for f in extra + dut + tb_sources() if (ROOT / f).is_file()]
     sources += list((ROOT / "rtl").rglob("*.sv*")) + list((ROOT / "rtl").glob("*.f"))
     if binary.exists() and stamp.exists() and stamp.read_text() == " ".join(command) and \
-            all(p.stat().st_mtime < binary.stat().st_mtime for p in sources):
+            all(p.stat().st_mtime < binary.stat().st_mtime for p in sources) and \
+            (not upset or (out / "registers.txt").exists()):
         return binary, "up to date"
     stamp.unlink(missing_ok=True)
     started = time.time()
@@ -125,6 +159,13 @@ def build(variant, build_dir, dut_dir=None):
     if result.returncode != 0 or not binary.exists():
         tail = (out / "build.log").read_text(errors="replace").splitlines()[-30:]
         return None, "build failed:\n    " + "\n    ".join(tail)
+    if upset:
+        sys.path.insert(0, str(UPSET.parent))
+        import upset_case
+        error = upset_case.inventory(binary, out, dut + tb_sources(),
+                                     ["+define+LH_UPSET", "+define+LH_NO_ASSERT"])
+        if error:
+            return None, "register inventory failed: " + error
     stamp.write_text(" ".join(command))
     return binary, f"built in {time.time() - started:.0f} s"
 
@@ -139,9 +180,15 @@ def run_step(command, case_dir):
     return f"{Path(command[1]).name} failed:\n    " + "\n    ".join(tail)
 
 
-def make_case(test, variant, case_dir, seed, events):
+def make_case(test, variant, case_dir, seed, events, binary=None):
     case_dir.mkdir(parents=True, exist_ok=True)
-    if test.get("own"):
+    if test.get("upset_kind"):
+        command = [sys.executable, str(UPSET), str(case_dir), "--kind", test["upset_kind"],
+                   "--seed", str(seed), "--events", str(events), "--label", case_dir.name]
+        if test.get("upset_build"):
+            command += ["--registers", str(Path(binary).parent / "registers.txt")]
+        error = run_step(command, case_dir)
+    elif test.get("own"):
         error = run_step([sys.executable, str(DIRECTED), str(case_dir), "--kind", test["kind"],
                           "--seed", str(seed), "--variant", variant], case_dir)
     else:
@@ -149,6 +196,9 @@ def make_case(test, variant, case_dir, seed, events):
             return "the case generator or the model is missing (dv/model)"
         if test["kind"] == "pair":
             command = [sys.executable, str(PAIR), str(case_dir), "--gaps", test["gaps"]]
+        elif test["kind"].startswith("class"):
+            command = [sys.executable, str(CLASS_CASE), str(case_dir), "--kind", test["kind"],
+                       "--events", str(events)]
         else:
             command = [sys.executable, str(PHYSICS), "make-case", str(case_dir), "--kind",
                        test["kind"], "--events", str(events)]
@@ -278,6 +328,15 @@ def write_tb_files(case_dir):
         end_cycle = max(end_cycle, start)
     (case_dir / "tb_apb.txt").write_text("".join(line + "\n" for line in lines))
     (case_dir / "tb_sink.txt").write_text(sink_setting(stim.get("sink", "none")) + "\n")
+
+    # store flips, mode 1 waits for the next classifier read
+    lines = []
+    for cycle, target, word, bits, mode in stim.get("store_flips", []):
+        if stim.get("variant", "c") == "r":
+            raise ValueError("the testbench flips store bits in -C only")
+        mask = sum(1 << int(b) for b in set(bits))
+        lines.append(f"{int(cycle)} {int(target)} {int(word)} {mask:016x} {int(mode)}")
+    (case_dir / "tb_flips.txt").write_text("".join(line + "\n" for line in lines))
     return stim, end_cycle
 
 
@@ -489,7 +548,9 @@ def check_invariants(seen, meta, resets, variant, problems):
                                      or fields[f"DELAY[{c}]"]):
                     problems.append(f"{label}: channel {c} has flags 0x{flags:02x} "
                                     "but nonzero AMP, CHI2 or DELAY")
-                if flags & 0x81 and fields[f"BASELINE[{c}]"]:
+                # a pass that read an uncorrectable coefficient word keeps its baseline and
+                # normally also marks the set degraded
+                if (flags & 0x80 or flags & 0x03 == 0x01) and fields[f"BASELINE[{c}]"]:
                     problems.append(f"{label}: channel {c} has flags 0x{flags:02x} "
                                     "but a baseline")
                 if flags & 0x08 and not flags & 0x40:
@@ -567,7 +628,7 @@ def run_shard(job):
     problems, notes, figures = [], [], {}
     if case_dir.exists():
         shutil.rmtree(case_dir)
-    error = make_case(test, variant, case_dir, seed, events)
+    error = make_case(test, variant, case_dir, seed, events, binary)
     if error:
         return dict(problems=[error], notes=notes, figures=figures)
     try:
@@ -598,17 +659,25 @@ def run_shard(job):
     command = [str(binary), f"+case={case_dir}", f"+end_cycle={end_cycle}",
                f"+expect_records={required}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed % (1 << 31) or 1}"]
+    campaign = test.get("upset_kind") == "campaign"
     timeout = 7 * 24 * 3600 if accept else 900
     started = time.time()
+    cpu_before = resource.getrusage(resource.RUSAGE_CHILDREN).ru_utime
     try:
-        with open(case_dir / "sim.log", "w") as sim_log:
-            result = subprocess.run(command, cwd=case_dir, stdout=sim_log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+        # an upset that stops the pipeline ends the run, which then goes on with the rest
+        while True:
+            with open(case_dir / "sim.log", "w") as sim_log:
+                result = subprocess.run(command, cwd=case_dir, stdout=sim_log,
+                                        stderr=subprocess.STDOUT, timeout=timeout)
+            if not campaign or not upset_next_part(case_dir):
+                break
         returncode = result.returncode
     except subprocess.TimeoutExpired:
         return dict(problems=[f"simulation timed out after {timeout} s"], notes=notes,
                     figures=figures)
     figures["sim_seconds"] = time.time() - started
+    figures["sim_cpu_seconds"] = resource.getrusage(resource.RUSAGE_CHILDREN).ru_utime - \
+        cpu_before
     sim_text = (case_dir / "sim.log").read_text(errors="replace").splitlines()
     tb_errors = [line for line in sim_text if "TB_ERROR" in line or "%Error" in line]
     done = [line for line in sim_text if line.startswith("TB_DONE")]
@@ -650,6 +719,15 @@ def run_shard(job):
         problems.append(f"{overflow} overflow records, none allowed")
     if test.get("want_overflow") and not overflow:
         problems.append("no overflow record at a rate above the design's capacity")
+    if test.get("all_exact") and unsure:
+        problems.append(f"{unsure} records are not exactly predictable, the case must avoid that")
+    if test.get("reloads"):
+        figures["reloads"] = int(stim.get("reloads", 0))
+        figures["no_coef_channels"] = sum(
+            1 for words, _ in seen if words and words[0] >> 28 == 1 and len(words) >= EVENT_LEN
+            for c in range(12) if words[8 + 4 * c] & 1)
+        if not figures["reloads"] or not figures["no_coef_channels"]:
+            problems.append("no set was reloaded, or no pass met a load")
 
     if test.get("cycles"):
         reads = []
@@ -664,6 +742,30 @@ def run_shard(job):
             figures["event_cycles"] = max(reads)
             if max(reads) == 0 or max(reads) > CYCLES_TARGET:
                 problems.append(f"EVENT_CYCLES {max(reads)}, target 1 to {CYCLES_TARGET}")
+
+    flips = len(stim.get("store_flips", []))
+    if flips:
+        done_flips = sum(1 for line in sim_text
+                         if line.startswith("TB_NOTE") and "flipped" in line)
+        if done_flips != flips:
+            problems.append(f"{done_flips} of {flips} store flips took place")
+
+    if test.get("classifier"):
+        try:
+            figures["class"] = class_score(case_dir, [words for words, _ in seen])
+        except (OSError, KeyError, TypeError, ValueError) as exc:
+            problems.append(f"classifier scoring not possible: {exc!r}")
+
+    if test.get("upset_kind"):
+        sys.path.insert(0, str(UPSET.parent))
+        import upset_case
+        try:
+            more = upset_case.score(case_dir, test, [words for words, _ in seen])
+        except (OSError, KeyError, TypeError, ValueError, IndexError) as exc:
+            more = ([f"upset scoring not possible: {exc!r}"], [], {})
+        problems += more[0]
+        notes += more[1]
+        figures.update(more[2])
 
     if test.get("physics"):
         model_path = case_dir / "model.json"
@@ -704,6 +806,79 @@ def score_physics(shards, problems, notes):
                         f"{100 * DELAY_SHARE:.0f} %")
 
 
+def class_score(case_dir, seen):
+    sys.path.insert(0, str(CLASS_CASE.parent))
+    import class_case
+    return class_case.score(case_dir, seen)
+
+
+def class_total(shards, problems, notes):
+    sys.path.insert(0, str(CLASS_CASE.parent))
+    import class_case
+    class_case.total([s["figures"].get("class") for s in shards], problems, notes)
+
+
+# ACCEPTANCE PLAN
+def case_periods(test, events, seed):
+    """Periods of one shard's case, from its generator where it can tell, and a flag that says
+    whether the figure is only a rough one."""
+    kind = test["kind"]
+    module = None
+    if test.get("upset_kind"):
+        module, kind = UPSET, test["upset_kind"]
+    elif test["kind"].startswith("class"):
+        module = CLASS_CASE
+    elif not test.get("own") and kind != "pair":
+        module = PHYSICS
+    if module is not None and module.exists():
+        sys.path.insert(0, str(module.parent))
+        generator = __import__(module.stem)
+        try:
+            if module == PHYSICS:
+                return generator.make_case(None, kind, events, seed, test.get("rate", 500.0),
+                                           test.get("variant", "c"), periods_only=True), False
+            if hasattr(generator, "case_periods"):
+                return generator.case_periods(kind, events, seed), False
+        except Exception:  # an estimate that fails only leaves the figure rough
+            pass
+    return SETUP_PERIODS + ROUGH_PERIODS * events, True
+
+
+def shard_plan(test, level, seed):
+    """Shards and cycles per shard. An acceptance test is cut into shards of about
+    SHARD_CYCLES, so that every core has work and the seeds do not depend on the machine."""
+    events = test["events"][level]
+    shards = test.get("shards", (1, 1))[level]
+    periods, rough = case_periods(test, max(1, math.ceil(events / shards)), seed)
+    if level:
+        wanted = math.ceil(periods * shards * PERIOD / SHARD_CYCLES)
+        shards = max(shards, min(events, wanted))
+        periods, rough = case_periods(test, max(1, math.ceil(events / shards)), seed)
+    return shards, periods * PERIOD, rough
+
+
+def shard_seconds(cycles):
+    return cycles / SIM_RATE + cycles / PERIOD / PREP_RATE
+
+
+def makespan(durations, jobs):
+    """Finish time of the longest-first schedule on a number of workers."""
+    workers = [0.0] * max(1, jobs)
+    for duration in sorted(durations, reverse=True):
+        workers[workers.index(min(workers))] += duration
+    return max(workers)
+
+
+def hours(seconds):
+    return f"{int(seconds // 3600)}:{int(seconds % 3600 // 60):02d}:{int(seconds % 60):02d}"
+
+
+def upset_next_part(case_dir):
+    sys.path.insert(0, str(UPSET.parent))
+    import upset_case
+    return upset_case.next_part(case_dir)
+
+
 def known_issues():
     known = {}
     if KNOWN.exists():
@@ -719,9 +894,10 @@ def main():
     parser.add_argument("--build", default="build/top")
     parser.add_argument("--accept", action="store_true")
     parser.add_argument("--tests", default="")
-    parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dut", default="", help="folder of a stand-in DUT for the BFMs")
+    parser.add_argument("--plan", action="store_true", help="print the shards and times only")
     args = parser.parse_args()
 
     build_dir = (ROOT / args.build).resolve()
@@ -734,42 +910,62 @@ def main():
         return 2
 
     # one build per variant
-    variants = sorted({t.get("variant", "c") for t in tests})
+    variants = sorted({(t.get("variant", "c"), bool(t.get("upset_build"))) for t in tests})
     binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(len(variants)) as pool:
-        futures = {v: pool.submit(build, v, build_dir, args.dut or None) for v in variants}
-        for variant, future in futures.items():
-            binaries[variant], message = future.result()
-            log(f"build {variant}: {message}")
+    with concurrent.futures.ThreadPoolExecutor(len(variants) if not args.plan else 1) as pool:
+        futures = {v: pool.submit(build, v[0], build_dir, args.dut or None, v[1])
+                   for v in variants if not args.plan}
+        for key, future in futures.items():
+            binaries[key], message = future.result()
+            log(f"build {key[0]}{' with upset access' if key[1] else ''}: {message}")
 
     # every shard is one simulation
-    jobs, owners = [], []
+    jobs, owners, costs = [], [], []
+    log(f"{'test':24} {'shards':>6} {'events':>7} {'cycles':>14} {'CPU time':>10}")
     for test in tests:
         variant = test.get("variant", "c")
-        shards = test.get("shards", (1, 1))[level]
+        base_seed = (args.seed * 100000 + zlib.crc32(test["name"].encode()) % 100000) * 100
+        shards, cycles, rough = shard_plan(test, level, base_seed)
         events = test["events"][level]
-        per_shard = max(1, math.ceil(events / shards))
+        log(f"{test['name']:24} {shards:6} {events:7} {cycles * shards:14,} "
+            f"{hours(shard_seconds(cycles) * shards):>10}{' rough' if rough else ''}")
         for shard in range(shards):
-            seed = (args.seed * 100000 + zlib.crc32(test["name"].encode()) % 100000) * 100 + shard
+            per_shard = events // shards + (shard < events % shards)
             case_dir = build_dir / "runs" / (test["name"] if shards == 1
                                               else f"{test['name']}_{shard:03d}")
-            jobs.append((test, variant, case_dir, seed, per_shard, binaries[variant],
+            jobs.append((test, variant, case_dir, base_seed + shard, per_shard,
+                         binaries.get((variant, bool(test.get("upset_build")))),
                          args.accept))
             owners.append(test["name"])
+            costs.append(shard_seconds(cycles))
+    log(f"{len(jobs)} simulations, {hours(sum(costs))} of CPU time, about "
+        f"{hours(makespan(costs, args.jobs))} on {args.jobs} cores at {SIM_RATE:,} cycles/s")
+    if args.plan:
+        return 0
+
+    # longest first, so the last simulations to start are short
+    order = sorted(range(len(jobs)), key=lambda i: -costs[i])
+    jobs = [jobs[i] for i in order]
+    owners = [owners[i] for i in order]
 
     results = {t["name"]: [] for t in tests}
     pending = [(owner, job) for owner, job in zip(owners, jobs) if job[5] is not None]
     for owner, job in zip(owners, jobs):
         if job[5] is None:
             results[owner].append(dict(problems=[f"no {job[1]} build"], notes=[], figures={}))
+    started = time.time()
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
-        futures = {pool.submit(run_shard, job): owner for owner, job in pending}
-        for future in concurrent.futures.as_completed(futures):
+        futures = {pool.submit(run_shard, job): (owner, job[2].name) for owner, job in pending}
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            owner, label = futures[future]
             try:
-                results[futures[future]].append(future.result())
+                results[owner].append(future.result())
             except Exception as exc:  # a crash of the scoring is a failure, not a skip
-                results[futures[future]].append(dict(problems=[f"runner crash: {exc!r}"],
-                                                     notes=[], figures={}))
+                results[owner].append(dict(problems=[f"runner crash: {exc!r}"],
+                                           notes=[], figures={}))
+            if args.accept or len(pending) > args.jobs:
+                log(f"[{done}/{len(pending)}] {label} done, {hours(time.time() - started)} "
+                    "elapsed")
 
     # report
     known = known_issues()
@@ -780,10 +976,16 @@ def main():
         notes = [n for s in shards for n in s["notes"]]
         if test.get("physics"):
             score_physics(shards, problems, notes)
+        if test.get("classifier"):
+            class_total(shards, problems, notes)
+        if test.get("upset_kind") == "campaign":
+            sys.path.insert(0, str(UPSET.parent))
+            import upset_case
+            upset_case.summarize(shards, problems, notes)
         figures = {}
         for shard in shards:
             for key, value in shard["figures"].items():
-                if key != "physics":
+                if key not in ("physics", "class", "upset"):
                     figures[key] = figures.get(key, 0) + value if key != "event_cycles" \
                         else max(figures.get(key, 0), value)
         summary = ", ".join(f"{k} {v:.0f}" if isinstance(v, float) else f"{k} {v}"
@@ -804,6 +1006,11 @@ def main():
             log(f"  {line}")
         if len(problems) > 60:
             log(f"  ... {len(problems) - 60} more")
+    cycles = sum(s["figures"].get("sim_cycles", 0) for r in results.values() for s in r)
+    cpu = sum(s["figures"].get("sim_cpu_seconds", 0) for r in results.values() for s in r)
+    if cpu > 0:
+        log(f"simulation rate {cycles / cpu:,.0f} cycles per CPU second, "
+            f"{hours(time.time() - started)} elapsed")
     if known_failed:
         log(f"{known_failed} known failures")
     log(f"{passed} passed, {failed} failed")

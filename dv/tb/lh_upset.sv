@@ -1,0 +1,292 @@
+// Register upsets, forced check verdicts and store flips for the upset tests.
+`ifdef LH_UPSET
+
+`define LH_UPSET_TOP tb_top.u_dut.u_top
+
+module lh_upset
+  import lh_pkg::*;
+(
+    input logic        clk_i,
+    input logic [63:0] cycle_i
+);
+
+  import "DPI-C" function int lh_upset_size(
+    input string name,
+    output int elements
+  );
+  import "DPI-C" function int lh_upset_flip(
+    input string name,
+    input int element,
+    input int bit_index
+  );
+
+  typedef enum int {
+    ActFlip    = 0,  // register bit, a delay after the issue of a pass
+    ActYbin    = 1,  // Re Y of one bin on its way to the inverse transform
+    ActVerdict = 2,  // check failure forced onto the result of a pass
+    ActStore   = 3,  // store word bit at an absolute cycle
+    ActPeek    = 4   // store word logged at an absolute cycle
+  } action_e;
+
+  // ACTIONS FROM THE CASE
+  int act_kind[$];
+  int act_index[$];
+  longint act_t[$];
+  int act_ch[$];
+  int act_attempt[$];
+  longint act_delay[$];
+  int act_arg1[$];
+  int act_arg2[$];
+  string act_name[$];
+  logic act_done[$];
+  longint act_due[$];  // absolute cycle, -1 while not scheduled
+  int act_id[$];  // pass id once its pass is issued, -1 before
+  int armed[$];  // actions that may fire now
+
+  string case_dir;
+  int log_fd;
+  int pass_fd;
+
+  // PASS TRACKING
+  longint id_t[4];
+  int id_ch[4];
+  int id_attempt[4];
+  int attempts[longint];
+
+  function automatic longint pass_key(longint t, int ch);
+    return (t << 4) | longint'(ch);
+  endfunction
+
+  // INVENTORY AND SETUP
+  initial begin
+    int fd;
+    int kind;
+    int index;
+    longint t;
+    int ch;
+    int attempt;
+    longint delay;
+    int arg1;
+    int arg2;
+    string name;
+    string inventory;
+
+    // a run that only lists register sizes ends here
+    if ($value$plusargs("upset_inventory=%s", inventory)) begin
+      int out_fd;
+      int width;
+      int elements;
+      fd = $fopen(inventory, "r");
+      if (fd == 0) $fatal(1, "TB_ERROR cannot open %s", inventory);
+      out_fd = $fopen({inventory, ".sizes"}, "w");
+      while ($fscanf(
+          fd, "%s", name
+      ) == 1) begin
+        width = lh_upset_size(name, elements);
+        $fdisplay(out_fd, "%s %0d %0d", name, width, elements);
+      end
+      $fclose(fd);
+      $fclose(out_fd);
+      $finish;
+    end
+
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "TB_ERROR no +case given");
+    fd = $fopen({case_dir, "/tb_upsets.txt"}, "r");
+    if (fd == 0) $fatal(1, "TB_ERROR cannot open %s/tb_upsets.txt", case_dir);
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d %d %d %s", kind, index, t, ch, attempt, delay, arg1, arg2, name
+    ) == 9) begin
+      act_kind.push_back(kind);
+      act_index.push_back(index);
+      act_t.push_back(t);
+      act_ch.push_back(ch);
+      act_attempt.push_back(attempt);
+      act_delay.push_back(delay);
+      act_arg1.push_back(arg1);
+      act_arg2.push_back(arg2);
+      act_name.push_back(name);
+      act_done.push_back(1'b0);
+      act_due.push_back((kind == ActStore || kind == ActPeek) ? delay : -1);
+      act_id.push_back(-1);
+      if (kind == ActStore || kind == ActPeek) armed.push_back(act_kind.size() - 1);
+    end
+    $fclose(fd);
+    log_fd  = $fopen({case_dir, "/upset_log.txt"}, "w");
+    pass_fd = $fopen({case_dir, "/passes.txt"}, "w");
+    if (log_fd == 0 || pass_fd == 0) $fatal(1, "TB_ERROR cannot write the upset logs");
+  end
+
+  // PASS MONITOR
+  always @(posedge clk_i) begin
+    if (pass_fd != 0) begin
+      if (`LH_UPSET_TOP.pass_valid && `LH_UPSET_TOP.pass_ready) begin
+        longint key;
+        int id;
+        key = pass_key(longint'(`LH_UPSET_TOP.pass.t), int'(`LH_UPSET_TOP.pass.ch));
+        id = int'(`LH_UPSET_TOP.pass.id);
+        attempts[key] = attempts.exists(key) ? attempts[key] + 1 : 1;
+        id_t[id] = longint'(`LH_UPSET_TOP.pass.t);
+        id_ch[id] = int'(`LH_UPSET_TOP.pass.ch);
+        id_attempt[id] = attempts[key];
+        $fdisplay(pass_fd, "P %0d %0d %0d %0d %0d", cycle_i, id, id_ch[id], id_t[id],
+                  id_attempt[id]);
+        foreach (act_kind[i]) begin
+          if (act_kind[i] <= ActVerdict && act_id[i] < 0 && act_t[i] == id_t[id]
+              && act_ch[i] == id_ch[id] && act_attempt[i] == id_attempt[id]) begin
+            act_id[i] = id;
+            if (act_kind[i] == ActFlip) act_due[i] = longint'(cycle_i) + act_delay[i];
+            armed.push_back(i);
+          end
+        end
+      end
+      if (`LH_UPSET_TOP.stat_valid) begin
+        $fdisplay(pass_fd, "S %0d %0d %0d %0d %0d %0d", cycle_i, `LH_UPSET_TOP.stat.id,
+                  `LH_UPSET_TOP.stat.baseline, `LH_UPSET_TOP.stat.sat, `LH_UPSET_TOP.stat.uncorr,
+                  `LH_UPSET_TOP.stat.check_fail);
+      end
+      if (`LH_UPSET_TOP.res_valid) begin
+        $fdisplay(pass_fd, "R %0d %0d %0d %0d %0d %0d %0d", cycle_i, `LH_UPSET_TOP.res.id,
+                  `LH_UPSET_TOP.res.amp, `LH_UPSET_TOP.res.chi2, `LH_UPSET_TOP.res.peak,
+                  `LH_UPSET_TOP.res.check_fail, `LH_UPSET_TOP.res.no_coef);
+      end
+    end
+  end
+
+  // FORCED NETS
+  // A forced value is set at a falling edge and released at the next one. A beat that is not
+  // taken in between is forced again later.
+  lh_ybin_t ybin_forced;
+  lh_of_result_t res_forced;
+  int ybin_action = -1;
+  int res_action = -1;
+  logic ybin_taken;
+
+  always @(posedge clk_i) begin
+    if (ybin_action >= 0 && `LH_UPSET_TOP.ybin_valid && `LH_UPSET_TOP.ybin_ready) begin
+      ybin_taken <= 1'b1;
+    end
+  end
+
+  always @(negedge clk_i) begin
+    if (ybin_action >= 0) begin
+      release `LH_UPSET_TOP.ybin;
+      if (ybin_taken) act_done[ybin_action] = 1'b1;
+      ybin_action = -1;
+    end else begin
+      foreach (armed[j]) begin
+        automatic int i = armed[j];
+        if (act_kind[i] == ActYbin && !act_done[i] && act_id[i] >= 0
+            && `LH_UPSET_TOP.ybin_valid && `LH_UPSET_TOP.ybin_ready
+            && int'(`LH_UPSET_TOP.ybin.id) == act_id[i]
+            && int'(`LH_UPSET_TOP.ybin.bin) == act_arg1[i] && ybin_action < 0) begin
+          ybin_forced = `LH_UPSET_TOP.ybin;
+          ybin_forced.re[act_arg2[i]] = ~ybin_forced.re[act_arg2[i]];
+          $fdisplay(log_fd, "YBIN %0d %0d %0d %0d %0d %0d", act_index[i], cycle_i, act_arg1[i],
+                    act_arg2[i], `LH_UPSET_TOP.ybin.re, ybin_forced.re);
+          force `LH_UPSET_TOP.ybin = ybin_forced;
+          ybin_taken  = 1'b0;
+          ybin_action = i;
+        end
+      end
+    end
+
+    if (res_action >= 0) begin
+      release `LH_UPSET_TOP.res;
+      act_done[res_action] = 1'b1;
+      res_action = -1;
+    end else begin
+      foreach (armed[j]) begin
+        automatic int i = armed[j];
+        if (act_kind[i] == ActVerdict && !act_done[i] && act_id[i] >= 0
+            && `LH_UPSET_TOP.res_valid && int'(`LH_UPSET_TOP.res.id) == act_id[i]
+            && res_action < 0) begin
+          res_forced = `LH_UPSET_TOP.res;
+          res_forced.check_fail = 1'b1;
+          $fdisplay(log_fd, "VERDICT %0d %0d %0d %0d %0d", act_index[i], cycle_i, act_id[i],
+                    act_ch[i], act_attempt[i]);
+          force `LH_UPSET_TOP.res = res_forced;
+          res_action = i;
+        end
+      end
+    end
+  end
+
+  // STORE WORDS
+  // The store keeps word a in bank a / 2048 at row a % 2048.
+  task automatic store_flip(input int unsigned address, input int unsigned bit_index);
+    case (address / 2048)
+      0: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[0].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      1: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[1].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      2: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[2].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      3: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[3].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      4: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[4].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      5: `LH_UPSET_TOP.u_cstore.u_mem.g_bank[5].u_ram.u_model.flip_bit(address % 2048, bit_index);
+      default:
+      `LH_UPSET_TOP.u_cstore.u_mem.g_bank[6].u_ram.u_model.flip_bit(address % 2048, bit_index);
+    endcase
+  endtask
+
+  function automatic logic [63:0] store_peek(input int unsigned address);
+    case (address / 2048)
+      0: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[0].u_ram.u_model.peek(address % 2048);
+      1: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[1].u_ram.u_model.peek(address % 2048);
+      2: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[2].u_ram.u_model.peek(address % 2048);
+      3: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[3].u_ram.u_model.peek(address % 2048);
+      4: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[4].u_ram.u_model.peek(address % 2048);
+      5: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[5].u_ram.u_model.peek(address % 2048);
+      default: return `LH_UPSET_TOP.u_cstore.u_mem.g_bank[6].u_ram.u_model.peek(address % 2048);
+    endcase
+  endfunction
+
+  // FLIPS AND PEEKS
+  always @(negedge clk_i) begin
+    foreach (armed[j]) begin
+      automatic int i = armed[j];
+      if (!act_done[i] && act_due[i] >= 0 && longint'(cycle_i) >= act_due[i]) begin
+        int old;
+        act_done[i] = 1'b1;
+        case (act_kind[i])
+          ActFlip: begin
+            old = lh_upset_flip(act_name[i], act_arg1[i], act_arg2[i]);
+            if (old < 0)
+              $display(
+                  "TB_ERROR upset %0d: no bit %0d of %s[%0d]",
+                  act_index[i],
+                  act_arg2[i],
+                  act_name[i],
+                  act_arg1[i]
+              );
+            $fdisplay(log_fd, "FLIP %0d %0d %s %0d %0d %0d", act_index[i], cycle_i, act_name[i],
+                      act_arg1[i], act_arg2[i], old);
+          end
+          ActStore: begin
+            store_flip(act_arg1[i], act_arg2[i]);
+            $fdisplay(log_fd, "STORE %0d %0d %0d %0d", act_index[i], cycle_i, act_arg1[i],
+                      act_arg2[i]);
+          end
+          ActPeek: begin
+            $fdisplay(log_fd, "PEEK %0d %0d %0d %016x", act_index[i], cycle_i, act_arg1[i],
+                      store_peek(act_arg1[i]));
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (int j = armed.size() - 1; j >= 0; j--) begin
+      if (act_done[armed[j]]) armed.delete(j);
+    end
+  end
+
+  final begin
+    if (log_fd != 0) $fclose(log_fd);
+    if (pass_fd != 0) $fclose(pass_fd);
+  end
+
+endmodule
+
+`undef LH_UPSET_TOP
+
+`endif

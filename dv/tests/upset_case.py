@@ -1,0 +1,933 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import subprocess
+import sys
+import zlib
+from collections import Counter, defaultdict
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv/model"))
+import lh_model as lm  # noqa: E402
+import physics  # noqa: E402
+
+TOP = "tb_top.u_dut.u_top"
+UPSET_UNITS = ("u_fft", "u_of")
+RAM_MODELS = ("lh_ram_1p_model", "lh_ram_2p_model")
+
+# CAMPAIGN
+EVENT_SPACING = 450         # periods between campaign events, above the 384-sample holdoff
+UPSET_SPAN = 9000           # cycles after the issue of the upset pass, about its latency
+RAM_SHARE = 0.2             # share of upsets that go to RAM words, the rest to flop bits
+AMP_MOVE = 1e-3             # relative amplitude change that an upset must not pass unflagged
+CATCH_TARGET = 0.99
+DR7_BITS = (9, 10)
+DR7_FIRST_BIN = 21
+
+# DEADLINE CASE
+# A result that arrives between the period from which no window read may happen and the
+# period in which the first window word is overwritten may or may not count as final.
+READ_LIMIT_LAG = 3584
+OVERWRITE_LAG = 3587
+OVERRUN_MARGIN = 256        # cycles on either side of that span
+
+# STORE CASE
+CH_SET_STRIDE = 1032
+STORE_WALK_WAIT = 400       # periods after a flip by which the scrub walk has passed it
+REG_CNT_CS_COR = 0x218
+REG_CNT_CS_UNC = 0x21C
+REG_CNT_RETRY = 0x220
+REG_CNT_CHECK_FAIL = 0x224
+REG_SET_DEGRADED = 0x320
+REG_ERRLOG_DATA = 0x340
+REG_ERRLOG_STATUS = 0x344
+
+FLAG_NO_COEF = 1 << 0
+FLAG_DEGRADED = 1 << 1
+FLAG_CHECK_FAIL = 1 << 3
+FLAG_OVERRUN = 1 << 4
+FLAG_RETRIED = 1 << 6
+FLAG_NO_PASS = 0x91         # no coefficients, overrun or disabled
+
+ACT_FLIP, ACT_YBIN, ACT_VERDICT, ACT_STORE, ACT_PEEK = range(5)
+
+
+# REGISTER INVENTORY
+def _children(items, prefix):
+    for node in items or []:
+        kind = node.get("type")
+        if kind in ("CELL", "VAR"):
+            yield kind, prefix + node["name"], node
+        elif kind == "GENBLOCK" and node.get("name"):
+            yield from _children(node.get("itemsp"), prefix + node["name"] + ".")
+
+
+def _walk(modules, module, path, found):
+    for kind, name, node in _children(module.get("stmtsp"), ""):
+        if kind == "CELL":
+            _walk(modules, modules[node["modp"]], f"{path}.{name}", found)
+        elif node.get("varType") == "VAR" and name.endswith("_q"):
+            found.append((f"{path}.{name}", module["origName"]))
+
+
+def inventory(binary, out_dir, sources, defines):
+    """Lists every *_q register under the transform and the filter with its size."""
+    out_dir = Path(out_dir)
+    json_dir = out_dir / "inventory"
+    json_dir.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", "--json-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--top-module", "tb_top", "--Mdir", str(json_dir)] + defines + sources
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    tree_path = json_dir / "Vtb_top.tree.json"
+    if result.returncode != 0 or not tree_path.exists():
+        return "verilator --json-only failed: " + result.stderr[-2000:]
+    tree = json.loads(tree_path.read_text())
+    modules = {m["addr"]: m for m in tree["modulesp"]}
+    tops = [m for m in tree["modulesp"] if m["name"] == "tb_top"]
+    found = []
+    _walk(modules, tops[0], "tb_top", found)
+    names = [(name, origin) for name, origin in found
+             if any(name.startswith(f"{TOP}.{unit}.") for unit in UPSET_UNITS)]
+    if not names:
+        return "no register found under the transform and the filter"
+
+    # sizes come from the simulator, which also proves that every name is reachable
+    list_path = json_dir / "names.txt"
+    list_path.write_text("".join(name + "\n" for name, _ in names))
+    dummy = json_dir / "case"
+    dummy.mkdir(exist_ok=True)
+    (dummy / "tb_resets.txt").write_text("0 4 200\n")
+    (dummy / "tb_adc.txt").write_text("0 1\n" + " ".join(str(c) for c in range(12)) + "\n200 -1\n")
+    (dummy / "adc.hex").write_text("")
+    (dummy / "tb_apb.txt").write_text("")
+    (dummy / "tb_sink.txt").write_text("0 1 0 0\n")
+    (dummy / "tb_upsets.txt").write_text("")
+    result = subprocess.run([str(binary), f"+case={dummy}", f"+upset_inventory={list_path}"],
+                            cwd=dummy, capture_output=True, text=True, timeout=120)
+    sizes_path = Path(str(list_path) + ".sizes")
+    if not sizes_path.exists():
+        return "the inventory run wrote no sizes: " + result.stdout[-1000:] + result.stderr[-1000:]
+    origins = dict(names)
+    lines, missing = [], []
+    for line in sizes_path.read_text().splitlines():
+        name, width, elements = line.split()
+        if int(width) <= 0:
+            missing.append(name)
+            continue
+        lines.append(f"{name} {width} {elements} {origins[name]}")
+    if missing:
+        return f"{len(missing)} registers are not reachable by name, first {missing[0]}"
+    (out_dir / "registers.txt").write_text("".join(line + "\n" for line in lines))
+    return None
+
+
+def read_registers(path):
+    registers = []
+    for line in Path(path).read_text().splitlines():
+        name, width, elements, origin = line.split()
+        registers.append(dict(name=name, width=int(width), elements=int(elements),
+                              origin=origin))
+    return registers
+
+
+def register_group(name):
+    """Module instance that holds the register, below the top."""
+    return name[len(TOP) + 1:].rsplit(".", 1)[0]
+
+
+def is_ram(register):
+    return register["origin"] in RAM_MODELS and register["name"].endswith(".mem_q")
+
+
+def draw_upset(rng, flops, rams):
+    pool = rams if (rams and rng.random() < RAM_SHARE) else flops
+    bits = np.array([r["width"] * max(1, r["elements"]) for r in pool], dtype=np.float64)
+    register = pool[int(rng.choice(len(pool), p=bits / bits.sum()))]
+    element = int(rng.integers(register["elements"])) if register["elements"] else -1
+    return register, element, int(rng.integers(register["width"]))
+
+
+# CASE FILES
+def action(kind, index, t=0, ch=0, attempt=1, delay=0, arg1=0, arg2=0, name="-"):
+    return f"{kind} {index} {t} {ch} {attempt} {delay} {arg1} {arg2} {name}"
+
+
+def event_entries(report):
+    return [r for r in report["records"] if r["type"] == "event" and "channels" in r]
+
+
+def mark_inexact(case_dir, seqs):
+    path = Path(case_dir) / "expected.txt"
+    lines = path.read_text().splitlines()
+    out = []
+    for line in lines:
+        words = line.rstrip(" ?").split()
+        if len(words) > 1 and int(words[1], 16) in seqs and not line.endswith("?"):
+            line += " ?"
+        out.append(line)
+    path.write_text("".join(line + "\n" for line in out))
+
+
+def set_channel_flags(case_dir, changes, cleared=()):
+    """ORs flags into channels of expected records, keyed by SEQ, and recomputes the CRC. The
+    channels listed in cleared get AMP, CHI2 and DELAY zero."""
+    path = Path(case_dir) / "expected.txt"
+    out = []
+    for line in path.read_text().splitlines():
+        unsure = line.endswith("?")
+        words = [int(w, 16) for w in line.rstrip(" ?").split()]
+        if len(words) == lm.EVENT_WORDS and words[1] in changes:
+            for channel, flags in changes[words[1]].items():
+                words[8 + 4 * channel] |= flags
+                if channel in cleared:
+                    words[5 + 4 * channel] = words[6 + 4 * channel] = 0
+                    words[7 + 4 * channel] &= 0xFFFF
+            words[-1] = lm.crc_words(words[:-1])
+        out.append(" ".join(f"{w:08x}" for w in words) + (" ?" if unsure else ""))
+    path.write_text("".join(line + "\n" for line in out))
+
+
+def tail_period(stim):
+    return stim["periods"] - 8
+
+
+def base_case(seed, holdoff=physics.HOLDOFF_BLOCKS):
+    rng = np.random.default_rng(seed)
+    layout = physics.channel_layout()
+    thresholds = physics.trigger_thresholds(layout, np.random.default_rng(seed + 1000))
+    stim = physics.base_stim(seed, "c", physics.beat_offsets(rng))
+    first = physics.standard_setup(stim, layout, thresholds, holdoff=holdoff)
+    return rng, layout, stim, first
+
+
+def finish(case_dir, rng, layout, stim, pulses, tail=4200, extra_sat=()):
+    periods = int(max(p[0] for p in pulses)) + tail
+    samples, sat = physics.synthesize(rng, periods, layout, pulses)
+    for line, channel in extra_sat:
+        sat[line, channel] = True
+    return physics.finish_case(case_dir, stim, samples, sat, layout)
+
+
+def remodel(case_dir, stim):
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+    return lm.model_case(case_dir)
+
+
+def write_upsets(case_dir, actions, upsets=None, extra=None):
+    case_dir = Path(case_dir)
+    (case_dir / "tb_upsets.txt").write_text("".join(a + "\n" for a in actions))
+    (case_dir / "upsets.json").write_text(json.dumps(dict(upsets=upsets or [],
+                                                          extra=extra or {}), indent=1))
+
+
+def campaign_events(rng, first, count, spacing=EVENT_SPACING, low=400, high=4000):
+    pulses = []
+    onset = first + 200
+    for _ in range(count):
+        onset += spacing + rng.uniform(0, 8)
+        pulses.append((onset, physics.event_amplitudes(rng, low, high)))
+    return pulses
+
+
+# CASE KINDS
+def make_campaign(case_dir, seed, events, registers, label):
+    rng, layout, stim, first = base_case(seed)
+    report = finish(case_dir, rng, layout, stim, campaign_events(rng, first, events))
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    stim["apb"] += [[tail_period(stim), "RX", REG_CNT_RETRY, 0],
+                    [tail_period(stim), "RX", REG_CNT_CHECK_FAIL, 0]]
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+
+    flops = [r for r in registers if not is_ram(r)]
+    rams = [r for r in registers if is_ram(r)]
+    upset_rng = np.random.default_rng(zlib.crc32(f"{label} upsets {seed}".encode()))
+    actions, upsets = [], []
+    for index, entry in enumerate(e for e in event_entries(report) if e["exact"]):
+        register, element, bit = draw_upset(upset_rng, flops, rams)
+        channel = int(upset_rng.integers(lm.NUM_CH))
+        delay = int(upset_rng.integers(UPSET_SPAN))
+        actions.append(action(ACT_FLIP, index, entry["T"], channel, 1, delay, element, bit,
+                              register["name"]))
+        upsets.append(dict(index=index, label=f"{label}#{index}", seq=entry["seq"], T=entry["T"],
+                           channel=channel, delay=delay, name=register["name"],
+                           element=element, bit=bit, ram=is_ram(register),
+                           group=register_group(register["name"])))
+    mark_inexact(case_dir, {u["seq"] for u in upsets})
+    targets = dict(flops=len(flops), flop_bits=sum(r["width"] * max(1, r["elements"])
+                                                   for r in flops),
+                   rams=len(rams), ram_bits=sum(r["width"] * r["elements"] for r in rams))
+    write_upsets(case_dir, actions, upsets, extra=targets)
+
+
+def make_checks_clean(case_dir, seed):
+    """Every clean frame kind, with the check counters read back as zero."""
+    rng, layout, stim, first = base_case(seed)
+    quiet = [0.0] * lm.NUM_CH
+    noise_only = list(quiet)
+    noise_only[0] = 3000.0
+    tiny = [float(rng.uniform(20, 40)) for _ in range(lm.NUM_CH)]
+    tiny[2] = 1500.0
+    headroom = 6 * physics.NOISE_SIGMA + 40
+    full = [0.97 * (8191 - p["baseline"] - headroom) for p in layout]
+    saturated = [800.0] * lm.NUM_CH
+    saturated[9] = 9000.0
+    onset = first + 300.37
+    pulses = []
+    for amplitudes in (noise_only, tiny, full, saturated):
+        pulses.append((onset, amplitudes))
+        onset += 2600 + rng.uniform(0, 8)
+    finish(case_dir, rng, layout, stim, pulses)
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    stim["apb"] += [[tail_period(stim), "R", REG_CNT_RETRY, 0],
+                    [tail_period(stim), "R", REG_CNT_CHECK_FAIL, 0]]
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+    write_upsets(case_dir, [])
+
+
+def forced_failure_case(case_dir, stim, report, plan, label):
+    """plan: per event index, a list of (channel, failed attempts). The model gets the
+    failures, and the testbench forces the verdicts."""
+    entries = [e for e in event_entries(report) if e["exact"]]
+    failures, actions, upsets = [], [], []
+    for event_index, channels in plan.items():
+        entry = entries[event_index]
+        for channel, attempts in channels:
+            failures.append(dict(segment=entry["segment"], seq=entry["seq"], channel=channel,
+                                 failures=attempts))
+            for attempt in range(1, attempts + 1):
+                actions.append(action(ACT_VERDICT, len(actions), entry["T"], channel, attempt))
+            upsets.append(dict(label=f"{label}#{len(upsets)}", seq=entry["seq"], T=entry["T"],
+                               channel=channel, failures=attempts))
+    stim["check_failures"] = failures
+    return failures, actions, upsets
+
+
+def make_forced_checks(case_dir, seed):
+    rng, layout, stim, first = base_case(seed)
+    report = finish(case_dir, rng, layout, stim, campaign_events(rng, first, 5))
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    plan = {0: [(3, 1)], 1: [(7, 2)], 2: [(0, 1), (11, 1)], 3: [(5, 2), (6, 1)]}
+    failures, actions, upsets = forced_failure_case(case_dir, stim, report, plan, "forced")
+    retries = sum(1 for f in failures)
+    failed = sum(f["failures"] for f in failures)
+    stim["apb"] += [[tail_period(stim), "R", REG_CNT_RETRY, retries],
+                    [tail_period(stim), "R", REG_CNT_CHECK_FAIL, failed]]
+    remodel(case_dir, stim)
+    write_upsets(case_dir, actions, upsets)
+
+
+def make_dr7(case_dir, seed, events):
+    rng, layout, stim, first = base_case(seed)
+    report = finish(case_dir, rng, layout, stim, campaign_events(rng, first, events))
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    entries = [e for e in event_entries(report) if e["exact"]]
+    failures, actions, upsets = [], [], []
+    for index, entry in enumerate(entries):
+        channel = int(rng.integers(lm.NUM_CH))
+        bin_index = int(rng.integers(DR7_FIRST_BIN, lm.NUM_BINS - DR7_FIRST_BIN))
+        bit = int(rng.choice(DR7_BITS))
+        failures.append(dict(segment=entry["segment"], seq=entry["seq"], channel=channel,
+                             failures=1))
+        actions.append(action(ACT_YBIN, index, entry["T"], channel, 1, 0, bin_index, bit))
+        upsets.append(dict(label=f"dr7#{index}", seq=entry["seq"], T=entry["T"],
+                           channel=channel, bin=bin_index, bit=bit))
+    stim["check_failures"] = failures
+    stim["apb"] += [[tail_period(stim), "R", REG_CNT_RETRY, len(failures)],
+                    [tail_period(stim), "R", REG_CNT_CHECK_FAIL, len(failures)]]
+    remodel(case_dir, stim)
+    write_upsets(case_dir, actions, upsets)
+
+
+def make_dr11(case_dir, seed, events):
+    """A burst whose every first pass fails its check, so later events start near their
+    deadline and run out of time with retries pending."""
+    rng, layout, stim, first = base_case(seed, holdoff=12)
+    # onsets 150 to 210 samples apart stay clear of the 128-sample coincidence window
+    pulses = []
+    onset = first + 200
+    for _ in range(events):
+        onset += 150 + rng.uniform(0, 60)
+        pulses.append((onset, physics.event_amplitudes(rng, 800, 2000)))
+    report = finish(case_dir, rng, layout, stim, pulses)
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    # every trigger, since retries change which ones the block admits
+    actions = []
+    for entry in report["records"]:
+        for channel in range(lm.NUM_CH):
+            actions.append(action(ACT_VERDICT, len(actions), entry["T"], channel, 1))
+    # retries make events late, so the record counters only go to the log
+    for op in stim["apb"]:
+        if op[1] == "R" and op[2] in (lm.REG_CNT_EVENTS, lm.REG_CNT_OVERFLOW):
+            op[1] = "RX"
+    stim["apb"] += [[tail_period(stim), "RX", REG_CNT_RETRY, 0],
+                    [tail_period(stim), "RX", REG_CNT_CHECK_FAIL, 0]]
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+    mark_inexact(case_dir, {r["seq"] for r in report["records"]})
+    write_upsets(case_dir, actions)
+
+
+def make_store_flips(case_dir, seed, read_word):
+    """Store words flipped while the store is idle. The classifier set is loaded with zeros
+    first, because an unloaded set holds whatever the RAM powered up with and the walk would
+    keep correcting it."""
+    rng, layout, stim, first = base_case(seed)
+    grid = stim["first_beat_cycle"] + stim["beat_offsets"][0]
+
+    def cycle_of(period):
+        return grid + lm.PERIOD_CYCLES * period + 64
+
+    loads, loaded = physics.load_ops(first, lm.CLASS_SET, [0] * lm.CLASS_CRC_WORD)
+    stim["apb"] += loads
+
+    # correctable errors, in distinct sets so every write-back is done before the next
+    flip_at = loaded + STORE_WALK_WAIT
+    check_at = flip_at + STORE_WALK_WAIT
+    stim["apb"] += [[flip_at - 10, "RX", REG_CNT_CS_COR, 0]]
+    stim["apb"] += [[flip_at - 10, "RX", REG_ERRLOG_DATA, 0] for _ in range(8)]
+    stim["apb"] += [[flip_at - 10, "RX", REG_ERRLOG_STATUS, 0]]
+    actions, words = [], []
+    sets = [int(s) for s in rng.permutation(lm.NUM_CH)[:8]]
+    for index, set_index in enumerate(sets):
+        word = int(rng.integers(lm.CH_SET_WORDS))
+        bits = sorted(int(b) for b in rng.choice(64, size=1 + index % 2, replace=False))
+        address = CH_SET_STRIDE * set_index + word
+        words.append(dict(set=set_index, word=word, address=address, bits=bits, kind="corrected"))
+        actions.append(action(ACT_PEEK, len(actions), delay=cycle_of(flip_at) - 8, arg1=address))
+        for bit in bits:
+            actions.append(action(ACT_STORE, len(actions), delay=cycle_of(flip_at), arg1=address,
+                                  arg2=bit))
+        actions.append(action(ACT_PEEK, len(actions), delay=cycle_of(check_at), arg1=address))
+    stim["apb"] += [[check_at, "RX", REG_CNT_CS_COR, 0], [check_at, "RX", REG_ERRLOG_STATUS, 0]]
+    stim["apb"] += [[check_at, "RX", REG_ERRLOG_DATA, 0] for _ in words]
+
+    # uncorrectable errors: word 0 and the CRC word are never read by a pass, a bin word is
+    bad_at = check_at + 20
+    degraded = {2: 0, 9: lm.CH_CRC_WORD}
+    if read_word:
+        degraded = {5: 300}
+    for set_index, word in degraded.items():
+        address = CH_SET_STRIDE * set_index + word
+        bits = sorted(int(b) for b in rng.choice(64, size=3, replace=False))
+        words.append(dict(set=set_index, word=word, address=address, bits=bits,
+                          kind="uncorrectable"))
+        actions.append(action(ACT_PEEK, len(actions), delay=cycle_of(bad_at) - 8, arg1=address))
+        for bit in bits:
+            actions.append(action(ACT_STORE, len(actions), delay=cycle_of(bad_at), arg1=address,
+                                  arg2=bit))
+    mask = sum(1 << s for s in degraded)
+    event_at = bad_at + STORE_WALK_WAIT
+    stim["apb"] += [[event_at, "R", REG_SET_DEGRADED, mask],
+                    [event_at, "RX", REG_CNT_CS_UNC, 0]]
+    pulses = [(event_at + 100.37, [1500.0] * lm.NUM_CH)]
+    report = finish(case_dir, rng, layout, stim, pulses)
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    for item in words[len(sets):]:
+        actions.append(action(ACT_PEEK, len(actions), delay=cycle_of(tail_period(stim)),
+                              arg1=item["address"]))
+
+    # the degraded flag on every channel whose set was hit, and a pass that read the bad word
+    # reports no coefficients with its own baseline
+    flags = FLAG_DEGRADED | (FLAG_NO_COEF if read_word else 0)
+    changes = {entry["seq"]: {s: flags for s in degraded} for entry in event_entries(report)}
+    set_channel_flags(case_dir, changes, cleared=list(degraded) if read_word else [])
+    write_upsets(case_dir, actions, extra=dict(words=words))
+
+
+# SIMULATION LOGS
+def read_passes(case_dir):
+    """Per (T, channel): attempts in issue order with their results."""
+    path = Path(case_dir) / "passes.txt"
+    passes = defaultdict(list)
+    current = {}
+    if not path.exists():
+        return None
+    for line in path.read_text().splitlines():
+        parts = line.split()
+        if not parts:
+            continue
+        if parts[0] == "P":
+            cycle, pass_id, channel, t, attempt = map(int, parts[1:6])
+            entry = dict(issue=cycle, attempt=attempt, result=None, stat=None)
+            passes[(t, channel)].append(entry)
+            current[pass_id] = entry
+        elif parts[0] == "R" and int(parts[2]) in current:
+            cycle, pass_id, amp, chi2, peak, fail, no_coef = map(int, parts[1:8])
+            current[pass_id]["result"] = dict(cycle=cycle, amp=amp, chi2=chi2, peak=peak,
+                                              check_fail=fail, no_coef=no_coef)
+        elif parts[0] == "S" and int(parts[2]) in current:
+            cycle, pass_id, baseline, sat, uncorr, fail = map(int, parts[1:7])
+            current[pass_id]["stat"] = dict(cycle=cycle, baseline=baseline, check_fail=fail)
+    return passes
+
+
+def read_log(case_dir):
+    path = Path(case_dir) / "upset_log.txt"
+    entries = defaultdict(list)
+    if path.exists():
+        for line in path.read_text().splitlines():
+            parts = line.split()
+            if parts:
+                entries[parts[0]].append(parts[1:])
+    return entries
+
+
+PART_FILES = ("upset_log.txt", "passes.txt", "records.txt", "records_meta.txt",
+              "records_cut.txt", "sim.log", "apb_reads.txt", "tb_upsets.txt")
+
+
+def next_part(case_dir):
+    """Keeps the logs of a run and lists the upsets still to come, if the run stopped injecting
+    or an upset was missed. A missed upset may have left state behind that spoils the events
+    after it, so their upsets run again from reset. Returns True if the campaign must run
+    again."""
+    case_dir = Path(case_dir)
+    log = read_log(case_dir)
+    order = [int(v[0]) for v in log["FLIP"]]
+    plan = json.loads((case_dir / "upsets.json").read_text())["upsets"]
+    outcomes = score_campaign([u for u in plan if u["index"] in order],
+                              read_passes(case_dir) or {}, log,
+                              records_by_seq(read_records(case_dir / "records.txt")),
+                              expected_words(case_dir))
+    result = {o["index"]: o["result"] for o in outcomes}
+    kept, reason = order, "stopped"
+    for position, index in enumerate(order):
+        if result.get(index) == "missed" and position + 1 < len(order):
+            kept, reason = order[:position + 1], "missed"
+            break
+    lines = (case_dir / "tb_upsets.txt").read_text().splitlines()
+    remaining = [line for line in lines if int(line.split()[1]) not in kept]
+    if not remaining or not kept:
+        return False
+    part = case_dir / f"part{len(list(case_dir.glob('part*')))}"
+    part.mkdir()
+    for name in PART_FILES:
+        if (case_dir / name).exists():
+            (case_dir / name).rename(part / name)
+    (part / "kept.txt").write_text(f"{reason} " + " ".join(map(str, kept)) + "\n")
+    (case_dir / "tb_upsets.txt").write_text("".join(line + "\n" for line in remaining))
+    return True
+
+
+def read_records(path):
+    out = []
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line.strip():
+                out.append([int(w, 16) for w in line.split()])
+    return out
+
+
+def records_by_seq(words_list):
+    out = {}
+    for words in words_list:
+        if len(words) > 1:
+            out[words[1]] = words
+    return out
+
+
+def channel_fields(words, channel):
+    base = 5 + 4 * channel
+    return dict(amp=lm.signed(words[base], 32), chi2=words[base + 1],
+                delay=lm.signed(words[base + 2] >> 16, 16),
+                baseline=lm.signed(words[base + 2] & 0xFFFF, 16), flags=words[base + 3] & 0xFF)
+
+
+def moved(amp, clean):
+    return abs(amp - clean) > AMP_MOVE * max(abs(clean), 256)
+
+
+def clean_results(case_dir, triggers):
+    """Clean channel fields of the events at the given T, from the model's pass arithmetic
+    alone, for cases whose admissions the model cannot follow. The case loads every channel
+    set once and keeps DELAY_WIN at its reset value."""
+    stim = json.loads((case_dir / "stim.json").read_text())
+    samples, sat = lm.read_adc(case_dir / "adc.hex", stim["periods"])
+    segment = lm.build_segments(stim)[0]
+    lm.accept_segment(segment, samples, sat, stim["beat_offsets"], {})
+    ops = [lm.parse_op(entry) for entry in stim["apb"]]
+    lm.schedule_apb(ops, stim["first_beat_cycle"], stim["beat_offsets"][0], [])
+    store = lm.StoreState(words=[[0] * lm.CH_SET_WORDS for _ in range(lm.NUM_SETS)])
+    lm.apply_apb(ops, [segment], store, "c", [])
+    latest = {}
+    for target in range(lm.NUM_CH):
+        for _, _, state in store.timelines[target].transitions:
+            if state is not None and state != lm.UNKNOWN:
+                latest[target] = state
+    out = {}
+    for t in triggers:
+        windows = [lm.window_of(segment, t, c) for c in range(lm.NUM_CH)]
+        results = lm.run_passes(windows, [store.versions[latest[c]] for c in range(lm.NUM_CH)],
+                                0, lm.WIN_LEN - 1)
+        for c, result in enumerate(results):
+            sat_bit = segment.stored_sat[t - lm.WIN_PRE:t - lm.WIN_PRE + lm.WIN_LEN, c].any()
+            out[(t, c)] = dict(amp=result["amp"], chi2=result["chi2"], delay=result["delay"],
+                               baseline=result["baseline"],
+                               flags=lm.FLAG_SATURATED if sat_bit else 0)
+    return out
+
+
+def expected_words(case_dir):
+    out = {}
+    for line in (Path(case_dir) / "expected.txt").read_text().splitlines():
+        words = [int(w, 16) for w in line.rstrip(" ?").split()]
+        if len(words) > 1:
+            out[words[1]] = words
+    return out
+
+
+# SCORING
+def score(case_dir, test, seen):
+    """Returns problems, notes and figures of one shard."""
+    kind = test["upset_kind"]
+    case_dir = Path(case_dir)
+    problems, notes, figures = [], [], {}
+    if kind == "checks_clean":
+        return problems, notes, figures
+    plan = json.loads((case_dir / "upsets.json").read_text())
+    passes = read_passes(case_dir)
+    log = read_log(case_dir)
+    if passes is None:
+        return [f"{kind}: the testbench wrote no pass log"], notes, figures
+    got = records_by_seq(seen)
+    clean = expected_words(case_dir)
+    if kind == "campaign":
+        outcomes = {}
+        parts = sorted(case_dir.glob("part*"), key=lambda d: int(d.name[4:])) + [case_dir]
+        for part in parts:
+            part_log = read_log(part)
+            order = [int(v[0]) for v in part_log["FLIP"]]
+            reason = "last" if part == case_dir else "stopped"
+            if (part / "kept.txt").exists():
+                reason, *kept = (part / "kept.txt").read_text().split()
+                order = [int(i) for i in kept]
+            scored = score_campaign([u for u in plan["upsets"] if u["index"] in order],
+                                    read_passes(part) or {}, part_log,
+                                    records_by_seq(read_records(part / "records.txt")), clean)
+            for outcome in scored:
+                outcomes[outcome["index"]] = outcome
+            if reason == "stopped" and order:
+                outcomes[order[-1]].update(result="missed", moved=True,
+                                           detail="no later pass was issued")
+        figures["upset"] = [outcomes.get(u["index"], dict(u, result="not injected", detail=""))
+                            for u in plan["upsets"]]
+        missing = [o["label"] for o in figures["upset"] if o["result"] == "not injected"]
+        if missing:
+            problems.append(f"{len(missing)} upset(s) never injected, first {missing[0]}")
+        notes.append(f"{len(parts)} run(s)")
+        extra = plan["extra"]
+        if "flops" in extra and (case_dir.name.endswith("_000") or case_dir.name == test["name"]):
+            notes.append(f"targets: {extra['flops']} registers of {extra['flop_bits']} bits and "
+                         f"{extra['rams']} RAM arrays of {extra['ram_bits']} bits")
+        check_retry_count(case_dir, got, problems)
+    elif kind == "dr7":
+        score_dr7(plan["upsets"], passes, log, problems, notes, clean)
+    elif kind == "forced":
+        done = {int(v[0]) for v in log["VERDICT"]}
+        actions = (case_dir / "tb_upsets.txt").read_text().splitlines()
+        if len(done) != len(actions):
+            problems.append(f"forced verdicts: {len(done)} of {len(actions)} were applied")
+    elif kind == "dr11":
+        score_dr11(case_dir, passes, log, got, clean, problems, notes)
+    elif kind in ("store", "store_read"):
+        score_store(plan["extra"], log, case_dir, problems, notes)
+    return problems, notes, figures
+
+
+def score_campaign(upsets, passes, log, got, clean):
+    flipped = {int(v[0]): v for v in log["FLIP"]}
+    outcomes = []
+    for upset in upsets:
+        outcome = dict(upset, result="not injected", detail="")
+        outcomes.append(outcome)
+        if upset["index"] not in flipped:
+            continue
+        seq, t = upset["seq"], upset["T"]
+        record, reference = got.get(seq), clean.get(seq)
+        if record is None or len(record) != lm.EVENT_WORDS:
+            outcome.update(result="missed", detail="no event record", moved=True)
+            continue
+        retried = checked = any_move = lost = False
+        first_move = first_changed = values_wrong = False
+        worst = 0.0
+        for channel in range(lm.NUM_CH):
+            want, have = channel_fields(reference, channel), channel_fields(record, channel)
+            if want["flags"] & FLAG_NO_PASS:
+                continue
+            retried |= bool(have["flags"] & FLAG_RETRIED)
+            lost |= bool(have["flags"] & FLAG_OVERRUN)
+            checked |= bool(have["flags"] & FLAG_CHECK_FAIL)
+            attempts = passes.get((t, channel), [])
+            first = attempts[0]["result"] if attempts else None
+            if first is None:
+                first_move = True
+            elif moved(first["amp"], want["amp"]):
+                first_move = True
+            if first is None or first["amp"] != want["amp"] or first["chi2"] != want["chi2"]:
+                first_changed = True
+            if first is not None and want["amp"]:
+                worst = max(worst, abs(first["amp"] - want["amp"]) / max(abs(want["amp"]), 256))
+            if moved(have["amp"], want["amp"]):
+                any_move = True
+            for field in ("amp", "chi2", "delay", "baseline"):
+                if have[field] != want[field]:
+                    values_wrong = True
+            if (have["flags"] & ~(FLAG_RETRIED | FLAG_CHECK_FAIL)) != want["flags"]:
+                values_wrong = True
+        # An unflagged change within the amplitude limit is harmless, but it is counted apart.
+        outcome["moved"] = first_move or any_move
+        outcome["shift"] = worst
+        if checked:
+            outcome["result"] = "flagged"
+        elif retried:
+            if values_wrong:
+                outcome.update(result="missed", detail="retried but the values differ")
+            elif first_changed:
+                outcome["result"] = "caught"
+            else:
+                outcome["result"] = "false alarm"
+        elif any_move and lost:
+            outcome.update(result="missed", detail="a channel was lost to an overrun")
+        elif any_move:
+            outcome.update(result="missed", detail="amplitude moved without a retry")
+        elif values_wrong:
+            outcome["result"] = "small change"
+        else:
+            outcome["result"] = "harmless"
+    return outcomes
+
+
+def check_retry_count(case_dir, got, problems):
+    """CNT_RETRY of the last run against the retried flags of its records. A re-run that the
+    ring took and an overrun then cut short counts without the flag."""
+    reads = defaultdict(list)
+    for line in (case_dir / "apb_reads.txt").read_text().splitlines():
+        parts = line.split()
+        reads[int(parts[2], 16)].append(int(parts[3], 16))
+    flags = [words[8 + 4 * channel] for words in got.values() if len(words) == lm.EVENT_WORDS
+             for channel in range(lm.NUM_CH)]
+    flagged = sum(1 for f in flags if f & FLAG_RETRIED)
+    cut = sum(1 for f in flags if f & FLAG_OVERRUN)
+    count = reads[REG_CNT_RETRY]
+    if len(count) != 1 or not flagged <= count[0] <= flagged + cut:
+        problems.append(f"CNT_RETRY read {count}, the records carry {flagged} retried channels "
+                        f"and {cut} cut by an overrun")
+    if reads[REG_CNT_CHECK_FAIL] and reads[REG_CNT_CHECK_FAIL][0] < flagged:
+        problems.append(f"CNT_CHECK_FAIL {reads[REG_CNT_CHECK_FAIL][0]} is below the "
+                        f"{flagged} re-runs")
+
+
+def summarize(shards, problems, notes):
+    """Campaign figures over every shard against the catch target."""
+    outcomes = [o for shard in shards for o in shard["figures"].get("upset", [])]
+    if not outcomes:
+        problems.append("no upset was scored")
+        return
+    counts = Counter(o["result"] for o in outcomes)
+    moving = [o for o in outcomes if o.get("moved")]
+    missed = [o for o in outcomes if o["result"] == "missed"]
+    notes.append(f"{len(outcomes)} upsets: "
+                 + ", ".join(f"{counts[k]} {k}" for k in sorted(counts)))
+    groups = defaultdict(Counter)
+    for o in outcomes:
+        groups[o["group"] + (" (RAM)" if o.get("ram") else "")][o["result"]] += 1
+    for group in sorted(groups):
+        notes.append(f"  {group}: " + ", ".join(f"{groups[group][k]} {k}"
+                                                 for k in sorted(groups[group])))
+    for o in [o for o in outcomes if o["result"] == "false alarm"][:30]:
+        element = f"[{o['element']}]" if o["element"] >= 0 else ""
+        notes.append(f"false alarm {o['label']}: {o['name'][len(TOP) + 1:]}{element} "
+                     f"bit {o['bit']}")
+    for o in missed:
+        element = f"[{o['element']}]" if o["element"] >= 0 else ""
+        notes.append(f"miss {o['label']}: {o['name'][len(TOP) + 1:]}{element} bit {o['bit']}, "
+                     f"SEQ {o['seq']} channel {o['channel']} +{o['delay']} cycles, "
+                     f"{o['detail']}, first-pass shift {100 * o.get('shift', 0):.3f} %")
+    if not moving:
+        problems.append("no upset moved an amplitude by more than 0.1 %, so the catch rate "
+                        "is not measured")
+        return
+    caught = sum(1 for o in moving if o["result"] in ("caught", "flagged"))
+    rate = caught / len(moving)
+    notes.append(f"{caught} of {len(moving)} amplitude-moving upsets caught or flagged "
+                 f"({100 * rate:.2f} %, target {100 * CATCH_TARGET:.0f} %), "
+                 f"{counts['false alarm']} retries where the result did not change")
+    if rate < CATCH_TARGET:
+        problems.append(f"catch rate {100 * rate:.2f} % below {100 * CATCH_TARGET:.0f} %")
+    if missed:
+        problems.append(f"{len(missed)} missed upset(s)")
+
+
+def score_dr7(upsets, passes, log, problems, notes, clean):
+    forced = {int(v[0]) for v in log["YBIN"]}
+    for index, upset in enumerate(upsets):
+        if index not in forced:
+            problems.append(f"{upset['label']}: bin {upset['bin']} of channel {upset['channel']} "
+                            "was never flipped")
+            continue
+        attempts = passes.get((upset["T"], upset["channel"]), [])
+        first = attempts[0]["result"] if attempts else None
+        reference = clean.get(upset["seq"])
+        if first is not None and reference is not None:
+            want = channel_fields(reference, upset["channel"])["amp"]
+            shift = abs(first["amp"] - want) / max(abs(want), 1)
+            notes.append(f"{upset['label']}: channel {upset['channel']} bin {upset['bin']} bit "
+                         f"{upset['bit']}, first pass {100 * shift:.3f} % off, check "
+                         f"{'failed' if first['check_fail'] else 'passed'}")
+
+
+def score_dr11(case_dir, passes, log, got, clean, problems, notes):
+    stim = json.loads((case_dir / "stim.json").read_text())
+    grid = stim["first_beat_cycle"]
+    offsets = stim["beat_offsets"]
+    pending_hits = late_clean = 0
+    events = {seq: record for seq, record in got.items()
+              if record[0] >> 28 == 1 and len(record) == lm.EVENT_WORDS}
+    reference = clean_results(case_dir, sorted({record[4] for record in events.values()}))
+    for seq, record in sorted(events.items()):
+        t = record[4]
+        for channel in range(lm.NUM_CH):
+            have = channel_fields(record, channel)
+            read_limit = grid + lm.PERIOD_CYCLES * (t + READ_LIMIT_LAG) + min(offsets)
+            overwrite = grid + lm.PERIOD_CYCLES * (t + OVERWRITE_LAG) + min(offsets) + 1
+            attempts = passes.get((t, channel), [])
+            results = [a["result"] for a in attempts if a["result"] is not None]
+            final = None
+            for result in results:
+                final = result
+                if not result["check_fail"]:
+                    break
+            if final is not None and (final["check_fail"] and len(results) < 2):
+                final = None
+            label = f"SEQ {seq} channel {channel}"
+            final_cycle = final["cycle"] if final else None
+            if results and results[0]["check_fail"] and results[0]["cycle"] < read_limit and \
+                    (final_cycle is None or final_cycle > overwrite + OVERRUN_MARGIN):
+                pending_hits += 1
+            if final_cycle is None or final_cycle > overwrite + OVERRUN_MARGIN:
+                if not have["flags"] & FLAG_OVERRUN:
+                    problems.append(f"{label}: no final result before the overwrite at cycle "
+                                    f"{overwrite}, flags 0x{have['flags']:02x} without overrun")
+                elif have["amp"] or have["chi2"] or have["delay"] or have["baseline"]:
+                    problems.append(f"{label}: overrun with nonzero AMP, CHI2, DELAY or BASELINE")
+                elif len(attempts) == 1 and results and have["flags"] != FLAG_OVERRUN:
+                    problems.append(f"{label}: re-run dropped by the overrun, flags "
+                                    f"0x{have['flags']:02x} instead of the overrun flag alone")
+            elif final_cycle < read_limit - OVERRUN_MARGIN:
+                late_clean += 1
+                if have["flags"] & FLAG_OVERRUN:
+                    problems.append(f"{label}: final at cycle {final_cycle}, before the "
+                                    f"overwrite at {overwrite}, but flagged overrun")
+                else:
+                    want = reference[(t, channel)]
+                    for field in ("amp", "chi2", "delay", "baseline"):
+                        if have[field] != want[field]:
+                            problems.append(f"{label} {field}: expected {want[field]}, "
+                                            f"seen {have[field]}")
+                    if results[0]["check_fail"] and not have["flags"] & FLAG_RETRIED:
+                        problems.append(f"{label}: first pass failed but no retried flag")
+    notes.append(f"{pending_hits} channel(s) had a retry pending at the overwrite, "
+                 f"{late_clean} finished before it")
+    if pending_hits == 0:
+        problems.append("the case never met a pending retry at the overwrite")
+
+
+def score_store(extra, log, case_dir, problems, notes):
+    peeks = defaultdict(list)
+    for values in log["PEEK"]:
+        peeks[int(values[2])].append(int(values[3], 16))
+    for item in extra["words"]:
+        seen = peeks.get(item["address"], [])
+        label = f"set {item['set']} word {item['word']} bits {item['bits']}"
+        if len(seen) < 2:
+            problems.append(f"{label}: the RAM word was not read back ({len(seen)} peeks)")
+            continue
+        flipped = seen[0]
+        for bit in item["bits"]:
+            flipped ^= 1 << bit
+        if item["kind"] == "corrected" and seen[1] != seen[0]:
+            problems.append(f"{label}: reads 0x{seen[1]:016x} after the scrub, "
+                            f"0x{seen[0]:016x} before the flip")
+        if item["kind"] == "uncorrectable" and seen[1] != flipped:
+            problems.append(f"{label}: reads 0x{seen[1]:016x}, the flipped word is "
+                            f"0x{flipped:016x}")
+
+    # reads in stimulus order: the counter and the drained log before the flips, then after
+    reads = defaultdict(list)
+    for line in (case_dir / "apb_reads.txt").read_text().splitlines():
+        parts = line.split()
+        reads[int(parts[2], 16)].append(int(parts[3], 16))
+    corrected = [i for i in extra["words"] if i["kind"] == "corrected"]
+    counts = reads[REG_CNT_CS_COR]
+    status = reads[REG_ERRLOG_STATUS]
+    entries = reads[REG_ERRLOG_DATA][8:]
+    if len(counts) != 2 or len(status) != 2:
+        problems.append("the store counters were not read")
+        return
+    if counts[1] - counts[0] != len(corrected):
+        problems.append(f"CNT_CS_COR grew by {counts[1] - counts[0]}, expected {len(corrected)}")
+    if status[0] & 0xF:
+        problems.append(f"the error log still held {status[0] & 0xF} entries after draining")
+    if status[1] & 0xF != len(corrected) or status[1] >> 16 != status[0] >> 16:
+        problems.append(f"ERRLOG_STATUS 0x{status[1]:08x} after the flips, expected "
+                        f"{len(corrected)} entries and LOST {status[0] >> 16}")
+    logged = sorted(((e >> 16) & 0xF, e & 0x7FF) for e in entries
+                    if e >> 31 and (e >> 28) & 3 == 1)
+    want = sorted((i["set"], i["word"]) for i in corrected)
+    if logged != want:
+        problems.append(f"error log holds corrections of {logged}, expected {want}")
+    unc = reads[REG_CNT_CS_UNC]
+    bad = len(extra["words"]) - len(corrected)
+    if not unc or unc[0] < bad:
+        problems.append(f"CNT_CS_UNC read {unc}, expected at least {bad}")
+
+    notes.append(f"{len(extra['words'])} store words flipped")
+
+
+def case_periods(kind, events, seed):
+    """Length of a case in periods, for the run plan, without building it."""
+    first = 1 + physics.LOAD_START + physics.LOAD_SPACING * lm.NUM_CH + 130
+    body = {"campaign": 200 + events * (EVENT_SPACING + 4),
+            "checks_clean": 300 + 3 * 2604,
+            "forced": 200 + 5 * (EVENT_SPACING + 4),
+            "dr7": 200 + events * (EVENT_SPACING + 4),
+            "dr11": 200 + events * 180,
+            "store": 1 + 3 * STORE_WALK_WAIT + 120,
+            "store_read": 1 + 3 * STORE_WALK_WAIT + 120}[kind]
+    return first + body + 4200
+
+
+# ENTRY
+MAKERS = {
+    "campaign": lambda a, regs: make_campaign(a.case_dir, a.seed, a.events, regs, a.label),
+    "checks_clean": lambda a, regs: make_checks_clean(a.case_dir, a.seed),
+    "forced": lambda a, regs: make_forced_checks(a.case_dir, a.seed),
+    "dr7": lambda a, regs: make_dr7(a.case_dir, a.seed, a.events),
+    "dr11": lambda a, regs: make_dr11(a.case_dir, a.seed, a.events),
+    "store": lambda a, regs: make_store_flips(a.case_dir, a.seed, False),
+    "store_read": lambda a, regs: make_store_flips(a.case_dir, a.seed, True),
+}
+
+
+def main(argv):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case_dir")
+    parser.add_argument("--kind", required=True, choices=sorted(MAKERS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--events", type=int, default=1)
+    parser.add_argument("--registers", default="")
+    parser.add_argument("--label", default="upset")
+    args = parser.parse_args(argv[1:])
+    Path(args.case_dir).mkdir(parents=True, exist_ok=True)
+    registers = read_registers(args.registers) if args.registers else []
+    if args.kind == "campaign" and not registers:
+        print("the campaign needs the register list of an upset build", file=sys.stderr)
+        return 2
+    MAKERS[args.kind](args, registers)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
