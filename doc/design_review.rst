@@ -65,7 +65,8 @@ the test plan.
      - serious
      - A wider copy of Y in parity-protected check buffers, a one-point inverse DFT at the
        coarse peak compared with the pipeline, and an energy check across the inverse.
-     - not built (datapath checks); the check copy and the refinement run in every pass
+     - top tests ``dr7_product_flip`` and ``upset_campaign`` (the campaign misses its 99%
+       target, see the known issues), ``unit-of`` (upsets in every register group)
    * - DR8
      - With a baseline of -6,000 LSB, bin 0 sets every block exponent and the amplitude error
        grows to 1.4% rms.
@@ -91,7 +92,7 @@ the test plan.
        a pending retry reads an overwritten window and leaves unflagged.
      - minor
      - An overrun flags every channel without a final result, pending retries included.
-     - unit test of lh_sched (overrun); the retry is not built
+     - top test ``dr11_deadline``, unit test of lh_sched (``retry_overrun``)
    * - DR12
      - With a two-flop reset synchronizer a zero-wait APB write or an ADC beat in the first
        cycle after ``rst_ni`` rises is lost.
@@ -131,7 +132,8 @@ the test plan.
      - serious
      - The neighbour recomputation and the baseline register with its subtraction are
        duplicated and compared. A mismatch fails the pass's check.
-     - not built (datapath checks)
+     - ``unit-of`` (upsets in the neighbour sums), ``unit-ring`` (upsets in either baseline
+       copy and in the outgoing samples)
    * - R4
      - With one channel enabled and a trigger every 90 samples the deadline admits every
        event, and the 17th arrives while all 16 entries are busy.
