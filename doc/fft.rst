@@ -260,6 +260,65 @@ comparison, so the verdict leaves 6 cycles after the last inverse output. No div
 A verdict that finds its forward verdict or its root missing reports a failure, and an
 assertion fires, because the transform never delivers a pass in that order.
 
+Linear check
+~~~~~~~~~~~~
+
+Energy is a poor detector of a wrong amplitude. A matched filter's output moves by about half
+the relative change of the energy, and a flip of the sign bit of a part near ``2^16`` nearly
+negates that part and leaves ``|X[k]|^2`` almost unchanged. Everything after the split sees
+the same bad ``X``, so the filter's own checks cannot help. ``lh_fft_energy_lin`` therefore
+also compares four one-point inverse transforms of ``X`` with the window samples they must
+reproduce, as the specification's forward check defines.
+
+The four samples ``x[n_j]`` are taken from the window beats into a table indexed by pass id.
+The ``X`` stream passes through a seven-stage path, one bin per cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - 0
+     - The beat is registered.
+   * - 1
+     - The phases ``k n_j mod 2048`` are formed as products with constants, and
+       ``|Re X| + |Im X|`` for ``A``.
+   * - 2
+     - Each phase is folded onto the quarter-wave table of ``lh_cos_pkg``, as in
+       ``lh_of_refine``.
+   * - 3
+     - The table values are read and negated where the fold says so.
+   * - 4
+     - Two 21 x 18 bit products per odd checkpoint, six in all.
+   * - 5
+     - Their difference.
+   * - 6
+     - Exact accumulators, 50 bits for each ``P_j`` and 34 bits for ``A``. Bins 0 and 1,024
+       are added once and every other bin twice.
+
+``n_0 = 0`` needs no multiplier, because ``Tc[0] = 65536`` and ``Ts[0] = 0``, so ``P_0`` is
+the weighted sum of ``Re X`` shifted by 16. Four compare stages follow the last bin. They
+take ``floor(sqrt(Sx))`` from the energy check's table, form ``Tl`` and ``C_j`` with shifts,
+and compare the four deviations in parallel on 72 bits. The verdict goes into its own table
+by pass id and is ORed into the forward verdict when the inverse verdict leaves.
+
+We synthesized ``lh_fft_energy`` on its own with the project's Yosys settings and timed it
+before placement at 64 MHz and the slow corner. The linear check takes it from 77,864 to
+163,025 cells (0.89 to 1.61 mm2). With high-fanout nets buffered the worst setup slack is
++1.37 ns (+1.11 ns before). Without buffering the fold outputs that address the table lookups
+dominate, because each drives a quarter-wave table of 513 entries. The linear compare and the
+energy compares read their pass tables one stage early, so the table multiplexers stay off
+the tolerance paths.
+
+The window indices come from ``dv/unit/energy/checkpoints.py``. With ``n_0 = 0`` every real
+part already has weight 65,536, so the three odd indices are chosen to make the smallest, over
+``k = 1 .. 1023``, of the largest ``|sin(2 pi k n_j / 2048)|`` as large as possible.
+Multiplying every index by one odd number only permutes ``k``, so the search fixes
+``n_1 = 1`` and tries every pair of further odd indices. The best is ``n = 1, 51, 507``, with
+a smallest table value of 19,600 (0.299 of full scale, first reached at ``k = 99``). Two odd
+indices reach only 0.095.
+
 Bounds
 ~~~~~~
 
@@ -283,9 +342,22 @@ signal norm, because a normalized sub-block peak cannot exceed the norm. The por
   ``Ei = max(E_Y, emax)``, which is ``E_Y`` plus the specification's ``s``. The gain of 1,024
   is 5.9 times that. The mean of ``|n|^2`` is at most ``1.34e7 * 4^Ei``, which ``2^24``
   covers. The truncated terms of ``Eout`` lose less than 1,024 units in total.
+* Linear. ``P_j - C_j`` is ``2^(27 - E_X)`` times the error of sample ``n_j`` of the signal
+  that ``X`` stands for, plus the rounding of the table values, which is at most ``A_j / 2``.
+  An error added after stage pair ``s`` returns to the time domain through the inverse of the
+  first ``s`` pairs, which spreads it over ``4^s`` samples with gain ``4^-s``, so one sample
+  sees at most ``4^-s`` times the variance of one rounding. Here the exponents are bounded by
+  ``2^(e_s - s) <= 2^-16 * sqrt(Sx)``, which the port does show, and not through ``E_X``. Per
+  sample and in LSB squared, the five normalizers give at most ``Sx * 2^-35`` each, the
+  twiddles of pairs 2 to 4 ``Sx * 2^-32 / 48`` each, the stage pair 1 twiddles ``1 / 3,072``,
+  and the alignment to ``E`` with the split twiddles ``5.7e-4 * 4^E_X``. Six standard
+  deviations are then at most ``4.98 * 2^-16 * sqrt(Sx) + 0.108 + 0.143 * 2^E_X`` LSB. The
+  three terms of ``Tl`` cover them with ``5 * (r + 1)``, ``2^(24 - E_X)`` and ``2^25``.
 
 Real frames sit far below these worst cases, so the checks are loose by the figures below. A
-tighter check would need the internal block exponents at the ports.
+tighter energy check would need the internal block exponents at the ports. The linear check
+gets its tightness from ``Sx``, which for a slow pulse is far below the full-scale noise that
+``E_X`` allows.
 
 Verification
 ~~~~~~~~~~~~
@@ -299,7 +371,9 @@ inverse frames back to back. A reset is applied while the bins of pass 20 leave 
 and the passes in flight then are run again with new ids at the end. The first pass after the
 reset is a full-scale impulse whose energy lies in its first beat, and that beat comes in the
 first cycle after the reset. Every verdict is compared with the reference and must leave
-within 40 cycles.
+within 40 cycles. The energy and linear parts of the forward verdict are also read inside the
+checker and compared one by one, because a pass that fails one part would otherwise hide the
+other.
 
 The clean passes are 60 frames with both filter sets of the transform test: zeros, one LSB,
 full-scale DC, impulse, Nyquist and square waves, the two frames that saturate a normalizer,
@@ -307,7 +381,12 @@ noise of 0.5 to 4,000 LSB rms, tiny, medium and full-scale pulses on baselines o
 +2,000 LSB removed before the transform, and tones. The faulty passes hold single bit flips of
 X, Yp and o at low and high bits, exponent upsets on one beat, values one LSB either side of
 each bound found by bisection, energies exactly on each bound and one unit beyond, and frames
-that break only an exponent rule.
+that break only an exponent rule. For the linear check they add flips of every bit of both
+parts of X, twice each at random bins, and two passes either side of the bound of each
+checkpoint for six frames. An odd checkpoint's pair is brought to within 4 units of
+``2 Tl + A_j``, mostly exactly onto it, by moving bins that leave every ``P`` unchanged and
+only raise ``A``. For ``n_0 = 0`` one step is ``2^18``, and the bound is met exactly when
+``E_X <= -5``.
 
 .. list-table::
    :header-rows: 1
@@ -321,18 +400,110 @@ that break only an exponent rule.
      - 0 of 121
    * - Largest ``|SX * 2^(2 E_X - 11) - Sx|`` over the forward tolerance
      - 0.060 (a tiny pulse)
+   * - Largest ``2 |P_j - C_j|`` over ``2 Tl + A_j``
+     - 0.279 (a tiny pulse)
    * - Largest ``|Eout - Ein|`` over the inverse tolerance
      - 0.025 (a pulse)
    * - Faulty passes with the reference verdict
-     - 84 of 84 (20 forward and 23 inverse failures)
+     - 216 of 216 (86 forward and 23 inverse failures)
+   * - Forward parts with the reference verdict
+     - 338 of 338 (39 energy and 82 linear failures)
    * - Verdict after the last inverse output
      - 6 cycles
-   * - Single mantissa-bit flips of X past the tolerance
-     - 24.4% (9,855 of 40,320)
+   * - Single mantissa-bit flips of X past the energy tolerance
+     - 24.4% (9,828 of 40,320)
    * - Single mantissa-bit flips of o past the tolerance
-     - 2.7% (927 of 34,560)
+     - 2.7% (919 of 34,560)
 
-Seeds 2 and 3 also pass. The flips are counted by the reference over 80 clean passes, every
-bit of one part of 24 random bins and 24 random outputs per pass. Energy moves with the
-square of an error that is orthogonal to the signal, so a flip of o escapes unless it hits a
-high bit of a large output.
+Seeds 2 and 3 also pass. The flips of the last two rows are counted by the reference over 80
+clean passes, every bit of one part of 24 random bins and 24 random outputs per pass. Energy
+moves with the square of an error that is orthogonal to the signal, so a flip of o escapes
+unless it hits a high bit of a large output.
+
+The reference also counts, over 32 clean passes of noise, pulses and tones, the flips of every
+bit of both parts of every bin of X that fail each forward check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Bit of X
+     - Linear rules
+     - Energy check
+     - Either
+   * - 0 to 9
+     - 0.1%
+     - 0.0%
+     - 0.1%
+   * - 10
+     - 4.8%
+     - 0.0%
+     - 4.8%
+   * - 11
+     - 39.1%
+     - 0.0%
+     - 39.1%
+   * - 12
+     - 49.4%
+     - 0.1%
+     - 49.4%
+   * - 13
+     - 63.7%
+     - 0.2%
+     - 63.8%
+   * - 14
+     - 78.4%
+     - 0.5%
+     - 78.4%
+   * - 15
+     - 91.2%
+     - 31.2%
+     - 91.2%
+   * - 16
+     - 99.7%
+     - 85.9%
+     - 99.7%
+   * - 17 to 20
+     - 100%
+     - 98.7% to 100%
+     - 100%
+   * - All
+     - 39.4%
+     - 24.6%
+     - 39.4%
+
+Below bit 10 only the imaginary parts of bins 0 and 1,024 are caught, by the rule that they
+are zero. A low bit of X moves the amplitude by less than the rounding of the transform, so
+no check of the ports can tell it from a clean frame.
+
+The slow pulse (rise 12.5 and fall 250 samples, 2,000 LSB peak, starting at ``n = 512``,
+1.2 LSB rms of white noise, baseline removed, ``E_X = 1``) shows the gain. Its FFT output
+bin 5 has an exponent two below ``E``, and a flip of the imaginary part of its mantissa
+before alignment gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Bit
+     - Energy, of its tolerance
+     - Linear, of its bound
+     - Caught
+   * - 14
+     - 0.63
+     - 6.2
+     - yes
+   * - 15
+     - 1.37
+     - 12.3
+     - yes
+   * - 16
+     - 1.30
+     - 24.5
+     - yes
+   * - 17
+     - 0.67
+     - 49.1
+     - yes
+
+``check.py`` fails the test if any of these four flips passes the linear rules.

@@ -1141,6 +1141,28 @@ one defined under Peak search and refinement. For the forward transform
 when the exponent of one bin differs from that of bin 0, or when ``E_X`` lies outside -24 to 8,
 which no frame of 15-bit samples reaches.
 
+The forward transform is also checked linearly. At the four window indices
+``n_j = 0, 1, 51, 507`` (``j = 0 .. 3``) a one-point inverse transform of ``X`` must
+reproduce the window sample ``x[n_j]`` as it was accepted at the input. With ``E_X`` the
+exponent of bin 0 and ``Sx`` as above,
+
+.. code-block:: text
+
+   P_j  = sum over k = 0..1024 of w[k] * (X[k].re * Tc[(k n_j) mod 2048] - X[k].im * Ts[(k n_j) mod 2048])
+   C_j  = x[n_j] * 2^(27 - E_X)
+   A    = sum over k = 0..1024 of w[k] * (|X[k].re| + |X[k].im|)
+   A_j  = 0 for j = 0,  A for j = 1, 2, 3
+   Tl   = 5 * (floor(sqrt(Sx)) + 1) * 2^(11 - E_X) + 2^(24 - E_X) + 2^25
+   fail when 2 * |P_j - C_j| > 2 * Tl + A_j for any j
+
+All sums are exact. ``P_j`` would equal ``C_j`` if neither ``X`` nor the tables were rounded.
+``A_j / 2`` bounds the rounding of the table values, which are exact for ``n_0 = 0``, and
+``Tl`` holds about six standard deviations of the rounding of ``X``. The forward check also
+fails when ``X[0].im`` or ``X[1024].im`` is not zero, which the split never produces. An error
+``d`` in one part of one bin ``k`` between 1 and 1,023 moves at least one ``P_j`` by
+``2 * 65,536 * |d|`` if it is in the real part and by at least ``2 * 19,600 * |d|`` if it is in
+the imaginary part.
+
 For the inverse transform, with ``y_even[m]``, ``y_odd[m]`` and ``e[m]`` the parts and the
 exponent of inverse output ``m``,
 
@@ -1167,7 +1189,7 @@ The tolerances hold about six standard deviations of the rounding noise that the
 the ports allow, and a clean frame is expected never to fail.
 
 The filter waits for the verdict of its pass before it delivers the channel result, and the
-result is marked as a failed check if either energy check failed or if any of the filter's own
+result is marked as a failed check if a transform check failed or if any of the filter's own
 checks below fails.
 
 * Product check. The two copies of ``Y`` are formed from separately registered operands, and

@@ -36,6 +36,7 @@ rtl/sched/lh_sched_pass.sv
 rtl/sched/lh_sched_queue.sv
 rtl/fft/energy/lh_fft_energy_isqrt.sv
 rtl/fft/energy/lh_fft_energy_bins.sv
+rtl/fft/energy/lh_fft_energy_lin.sv
 rtl/fft/energy/lh_fft_energy.sv
 rtl/fft/lh_fft.sv
 rtl/fft/lh_fft_bf.sv

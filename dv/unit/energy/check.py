@@ -41,6 +41,17 @@ def main():
     mismatch = seen & np.any(rows[:, 2:4] != expect, axis=1)
     for p in np.nonzero(mismatch)[0]:
         failures.append(f"pass {p} verdict {rows[p, 2:4]} expected {expect[p]}")
+    # the energy and linear parts of the forward verdict, taken inside the checker
+    parts = data["parts"]
+    inner = rows[:, 5] >= 0
+    for p in np.nonzero(inner & np.any(rows[:, 5:7] != parts, axis=1))[0]:
+        failures.append(f"pass {p} energy and linear verdicts {rows[p, 5:7]} expected {parts[p]}")
+    print(f"forward parts seen {int(inner.sum())}: energy fails {int(rows[inner, 5].sum())},"
+          f" linear fails {int(rows[inner, 6].sum())}")
+    if np.any(rows[clean & inner, 5:7] != 0):
+        failures.append("a clean pass failed the energy or linear part")
+    if not np.all(data["example"]):
+        failures.append("a flip of bits 14 to 17 of the slow pulse's bin 5 passed the linear rules")
     latency = rows[seen, 4]
     print(f"verdict latency after the last output: {int(latency.min())} to {int(latency.max())} cycles")
     if latency.max() > VERDICT_LIMIT:

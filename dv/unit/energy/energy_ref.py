@@ -1,5 +1,7 @@
 import math
 
+import numpy as np
+
 N = 1024
 FWD_GAIN = 80
 FWD_BIAS = 1 << 16
@@ -72,3 +74,56 @@ def inverse_compare(ein, eo, span):
     delta = max(0, span)
     tol = INV_GAIN * (math.isqrt(ein) + 1) * 2**delta + INV_BIAS * 4**delta
     return abs(eo - ein) > tol, tol
+
+
+# LINEAR CHECK
+LIN_POINTS = (0, 1, 51, 507)
+LIN_GAIN = 5
+TC = np.array([round(65536 * math.cos(2 * math.pi * i / 2048)) for i in range(2048)], dtype=np.int64)
+TS = np.array([round(65536 * math.sin(2 * math.pi * i / 2048)) for i in range(2048)], dtype=np.int64)
+
+
+def linear_sums(x_re, x_im, bins):
+    """P_j for every checkpoint and A, from the split output of one pass."""
+    re = np.asarray(x_re, dtype=np.int64)
+    im = np.asarray(x_im, dtype=np.int64)
+    k = np.asarray(bins, dtype=np.int64)
+    w = np.where((k == 0) | (k == N), 1, 2)
+    sums = []
+    for n in LIN_POINTS:
+        phase = (k * n) % 2048
+        sums.append(int(np.sum(w * (re * TC[phase] - im * TS[phase]))))
+    return sums, int(np.sum(w * (np.abs(re) + np.abs(im))))
+
+
+def linear_bound(sx, e_x):
+    return LIN_GAIN * (math.isqrt(sx) + 1) * 2 ** (11 - e_x) + 2 ** (24 - e_x) + 2**25
+
+
+def linear_compare(samples, sums, total, sx, e_x):
+    """Linear verdict from the checkpoint samples x[n_j], P_j, A and Sx; True means fail.
+
+    Also returns the largest 2 |P_j - C_j| / (2 Tl + A_j) over the checkpoints."""
+    if not FWD_EXP_MIN <= e_x <= FWD_EXP_MAX:
+        return True, None
+    tol = linear_bound(sx, e_x)
+    fail = False
+    worst = 0.0
+    for j, (x, p) in enumerate(zip(samples, sums)):
+        bound = 2 * tol + (0 if LIN_POINTS[j] == 0 else total)
+        dev = 2 * abs(p - x * 2 ** (27 - e_x))
+        fail = fail or dev > bound
+        worst = max(worst, dev / bound)
+    return fail, worst
+
+
+def linear(x_even, x_odd, x_re, x_im, bins, exps):
+    """Linear verdict of one pass from its window and xbin beats; True means fail."""
+    x = [0] * (2 * N)
+    x[0::2] = [int(v) for v in x_even]
+    x[1::2] = [int(v) for v in x_odd]
+    sx = sum(v * v for v in x)
+    sums, total = linear_sums(x_re, x_im, bins)
+    fail, worst = linear_compare([x[n] for n in LIN_POINTS], sums, total, sx, int(exps[0]))
+    edge_im = any(int(i) != 0 for i, k in zip(x_im, bins) if int(k) in (0, N))
+    return fail or edge_im, worst

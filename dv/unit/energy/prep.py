@@ -120,6 +120,33 @@ def verdicts(p):
     return fwd, inv
 
 
+def linear_verdict(p):
+    return ref.linear(p["x_even"], p["x_odd"], p["x_re"], p["x_im"], p["bins"], p["x_exp"])
+
+
+def linear_state(p):
+    """Excess 2 |P_j - C_j| - (2 Tl + A_j) of every checkpoint, with the edge and range rules."""
+    x = np.empty(N2, dtype=np.int64)
+    x[0::2], x[1::2] = p["x_even"], p["x_odd"]
+    sx = int(np.sum(x * x))
+    e_x = int(p["x_exp"][0])
+    sums, total = ref.linear_sums(p["x_re"], p["x_im"], p["bins"])
+    tol = ref.linear_bound(sx, e_x)
+    excess = []
+    for j, n in enumerate(ref.LIN_POINTS):
+        bound = 2 * tol + (0 if n == 0 else total)
+        excess.append(2 * abs(sums[j] - int(x[n]) * 2 ** (27 - e_x)) - bound)
+    return excess
+
+
+def changed(p, changes):
+    q = dict(p)
+    for part, pos, delta in changes:
+        q[part] = q[part].copy()
+        q[part][pos] += delta
+    return q
+
+
 def flip(value, bit, width):
     raw = (int(value) ^ (1 << bit)) & ((1 << width) - 1)
     return raw - (1 << width) if raw >> (width - 1) else raw
@@ -152,6 +179,76 @@ def flip_shares(rng, passes):
                 o_fail += ref.inverse_compare(ein, moved, span)[0]
                 o_all += 1
     return x_fail, x_all, o_fail, o_all
+
+
+def linear_flip_shares(passes):
+    """Per bit of X, the flips of every bin and both parts that fail the linear rules."""
+    failing = np.zeros((3, 21), dtype=np.int64)  # linear, energy, either
+    total = np.zeros(21, dtype=np.int64)
+    for p in passes:
+        k = p["bins"].astype(np.int64)
+        w = np.where((k == 0) | (k == N), 1, 2)
+        x = np.empty(N2, dtype=np.int64)
+        x[0::2], x[1::2] = p["x_even"], p["x_odd"]
+        e_x = int(p["x_exp"][0])
+        assert -20 <= e_x <= ref.FWD_EXP_MAX
+        sums, big_a = ref.linear_sums(p["x_re"], p["x_im"], p["bins"])
+        sx = int(np.sum(x * x))
+        tol = ref.linear_bound(sx, e_x)
+        big_x = ref.weighted(p["x_re"], p["x_im"], p["bins"])
+        for part, table, sign in (("x_re", ref.TC, 1), ("x_im", ref.TS, -1)):
+            old = p[part].astype(np.int64)
+            for bit in range(21):
+                new = np.array([flip(v, bit, 21) for v in old], dtype=np.int64)
+                moved_a = big_a + w * (np.abs(new) - np.abs(old))
+                fail = np.zeros(N + 1, dtype=bool)
+                if part == "x_im":
+                    fail |= ((k == 0) | (k == N)) & (new != 0)
+                for j, n in enumerate(ref.LIN_POINTS):
+                    dev = sums[j] - int(x[n]) * 2 ** (27 - e_x) + sign * w * (new - old) * table[(k * n) % N2]
+                    fail |= 2 * np.abs(dev) > 2 * tol + (0 if n == 0 else moved_a)
+                energy = np.array([ref.forward_compare(sx, big_x + int(m), e_x)[0]
+                                   for m in w * (new * new - old * old)])
+                failing[:, bit] += [int(fail.sum()), int(energy.sum()), int((fail | energy).sum())]
+                total[bit] += N + 1
+    return failing, total
+
+
+def forward_flipped(x, k, part, bit):
+    """X and E_X with one bit of FFT output bin k flipped before the bins are aligned."""
+    x = np.asarray(x, dtype=np.int64)
+    out_re, out_im, out_e = model.complex_fft(x[0::2] << 3, x[1::2] << 3, -3)
+    out = out_re if part == "re" else out_im
+    pos = int(model.BITREV[k])
+    out[pos] = flip(out[pos], bit, model.MANT_BITS)
+    pos = model.BITREV
+    big_e = int(out_e.max())
+    za_re = model.rhe(out_re[pos], big_e - out_e[pos])
+    za_im = model.rhe(out_im[pos], big_e - out_e[pos])
+    kk = np.arange(N + 1) % N
+    mk = (-np.arange(N + 1)) % N
+    fo_re, fo_im = za_re[kk] - za_re[mk], za_im[kk] + za_im[mk]
+    p_re, p_im = model.cmul(fo_re, fo_im, *model.w2048(np.arange(N + 1)))
+    return za_re[kk] + za_re[mk] + p_im, za_im[kk] - za_im[mk] - p_re, big_e - 1
+
+
+def slow_pulse_example():
+    """The slow pulse with bits 14 to 17 of Im of FFT output bin 5 flipped, as verdict lines."""
+    rng = np.random.default_rng(5)
+    rise, fall = 12.5, 250.0
+    x = pulse(rng, 2000.0, 0.0, 1.2, rise, fall, 512)
+    order = pair_order()
+    rows = []
+    for bit in (14, 15, 16, 17):
+        x_re, x_im, e_x = forward_flipped(x, 5, "im", bit)
+        p = {"x_even": x[0::2], "x_odd": x[1::2], "bins": order, "x_re": x_re[order],
+             "x_im": x_im[order], "x_exp": np.full(N + 1, e_x)}
+        energy, sx, big_x, _, tol = ref.forward(p["x_even"], p["x_odd"], p["x_re"], p["x_im"], p["bins"],
+                                                p["x_exp"])
+        ratio = abs(big_x * 2.0 ** (2 * e_x - 11) - sx) / (tol / 4096.0)
+        fail, worst = linear_verdict(p)
+        rows.append((bit, e_x, bool(energy), ratio, bool(fail), worst))
+    return rows
 
 
 def bisect(passes_at, lo, hi):
@@ -315,6 +412,90 @@ def equality_passes(p):
     return out
 
 
+def weights(j, part):
+    """|table value| of checkpoint j for bins 1..1023 and the largest over the others."""
+    k = np.arange(1, N)
+    table = model.TC if part == "x_re" else model.TS
+    w = np.abs(table[(np.outer(ref.LIN_POINTS, k)) % N2])
+    others = np.delete(w, j, axis=0).max(axis=0)
+    return k, w[j], others
+
+
+def linear_boundary(p, j):
+    """Two passes either side of the linear bound of checkpoint j, or none.
+
+    A coarse move of one bin brings P_j to within one step of the bound. For an odd n_j a bin
+    with a small table value then narrows the gap, and a move of the real parts of bins 0 and
+    1024 with bin 512, or with bins 1 and 1023, that leaves every P unchanged raises A until the
+    bound is met."""
+    bins = list(p["bins"])
+    if j == 0:
+        coarse = ("x_re", bins.index(N // 2))
+    else:
+        k, own, others = weights(j, "x_im")
+        coarse = ("x_im", bins.index(int(k[np.argmax(own - others)])))
+
+    def excess(q):
+        return linear_state(q)[j]
+
+    def cross(q, part, pos, limit):
+        """Largest move of one part that keeps checkpoint j passing, in the direction that fails it."""
+        lo_step = changed(q, [(part, pos, 1)])
+        sign = 1 if excess(lo_step) > excess(changed(q, [(part, pos, -1)])) else -1
+        lo, hi = 0, 1
+        while excess(changed(q, [(part, pos, sign * hi)])) <= 0:
+            lo, hi = hi, 2 * hi
+            if hi > limit:
+                return None
+        while hi - lo > 1:
+            mid = (lo + hi) // 2
+            if excess(changed(q, [(part, pos, sign * mid)])) <= 0:
+                lo = mid
+            else:
+                hi = mid
+        return changed(q, [(part, pos, sign * lo)]), changed(q, [(part, pos, sign * hi)])
+
+    found = cross(p, *coarse, 1 << 18)
+    if found is None:
+        return []
+    below, above = found
+    if j > 0:
+        k, own, others = weights(j, "x_im")
+        pick = np.nonzero((own > 0) & (own < 1200))[0]
+        k2 = int(k[pick[np.argmin(others[pick])]])
+        found = cross(below, "x_im", bins.index(k2), 1 << 12)
+        if found is None:
+            return []
+        below, above = found
+        # Two moves that leave every P unchanged, the one that lowers the excess least is used.
+        mid = bins.index(N // 2)
+        neutral = [[("x_re", 0, -1), ("x_re", 1, -1), ("x_re", mid, 1)],
+                   [("x_re", 0, -2), ("x_re", 1, -2), ("x_re", 2, 1), ("x_re", 3, 1)]]
+        options = []
+        for moves in neutral:
+            for sign in (1, -1):
+                moves_s = [(part, pos, sign * d) for part, pos, d in moves]
+                drop = excess(above) - excess(changed(above, moves_s))
+                if drop > 0:
+                    options.append((drop, moves_s))
+        if options:
+            moves = min(options, key=lambda o: o[0])[1]
+            step = above
+            for _ in range(1 << 12):
+                nxt = changed(step, moves)
+                if excess(nxt) <= 0:
+                    below, above = nxt, step
+                    break
+                step = nxt
+    pair = [below, above]
+    lin = [linear_verdict(q)[0] for q in pair]
+    energy = [verdicts(q)[0][0] for q in pair]
+    others_ok = all(e <= 0 for i, e in enumerate(linear_state(below)) if i != j)
+    if lin != [False, True] or any(energy) or not others_ok:
+        return []
+    return pair
+
+
 def rule_passes(frames, hsets):
     """Passes that fail only by the exponent rules, with energies that agree."""
     out = []
@@ -352,16 +533,19 @@ def main():
     frames = clean_frames(rng, 60)
 
     # CLEAN MARGIN
-    margin_f = margin_i = 0.0
-    worst_f = worst_i = ""
+    margin_f = margin_i = margin_l = 0.0
+    worst_f = worst_i = worst_l = ""
     clean_fail = []
     clean = []
     for name, x in frames:
         for s in (0, 1):
             p = run_pass(x, hsets[s])
             (ff, sx, big_x, e_x, tol), (fi, ein, eo, tol_i) = verdicts(p)
-            if ff or fi:
+            fl, ratio_l = linear_verdict(p)
+            if ff or fi or fl:
                 clean_fail.append(f"{name} set {s}")
+            if ratio_l > margin_l:
+                margin_l, worst_l = ratio_l, f"{name} set {s}"
             ex = big_x * 2.0 ** (2 * e_x - 11)
             ratio_f = abs(ex - sx) / (tol / 4096.0)
             ratio_i = abs(eo - ein) / tol_i
@@ -380,6 +564,8 @@ def main():
             [("y", b) for b in (0, 8, 14, 19, 20, 21, 22, 22)] + \
             [("o", b) for b in (0, 5, 10, 14, 15, 16, 17, 17)] + \
             [("xe", 0), ("ye", 0), ("oe", 2)]
+    # every bit of both parts of X, twice each at random bins
+    flips += [(part, b) for part in ("xr", "xi") for b in range(21) for _ in range(2)]
     for target, bit in flips:
         f = int(rng.choice(np.arange(8, len(frames))))
         plan.insert(int(rng.integers(4, len(plan))), (f, int(rng.integers(0, 2)), (target, bit)))
@@ -389,6 +575,11 @@ def main():
     for f in (8, 11, 16, 20, 21):
         edge += equality_passes(run_pass(frames[f][1], hsets[0]))
     edge += rule_passes(frames, hsets)
+    lin_edge = []
+    for f in (9, 10, 11, 12, 14, 15):
+        for j in range(len(ref.LIN_POINTS)):
+            lin_edge += linear_boundary(run_pass(frames[f][1], hsets[0]), j)
+    edge += lin_edge
     plan += [(None, None, q) for q in edge]
     plan += plan[RESET_PASS - 1:RESET_PASS + 2]
     # The first pass after the reset is the full-scale impulse, whose energy sits in its first
@@ -397,6 +588,7 @@ def main():
 
     lines = [f"{len(plan)}"]
     expect = []
+    parts = []
     kinds = []
     keys = []
     for n, (f, s, fault) in enumerate(plan):
@@ -406,7 +598,12 @@ def main():
             p = run_pass(frames[f][1], hsets[s])
         if f is not None and fault is not None:
             target, bit = fault
-            if target in ("x", "y"):
+            if target in ("xr", "xi"):
+                pos = int(rng.integers(0, N + 1))
+                part = "x_re" if target == "xr" else "x_im"
+                p[part] = p[part].copy()
+                p[part][pos] = flip(p[part][pos], bit, 21)
+            elif target in ("x", "y"):
                 pos = int(rng.integers(0, N + 1))
                 part = f"{target}_{('re', 'im')[int(rng.integers(0, 2))]}"
                 p[part] = p[part].copy()
@@ -423,11 +620,14 @@ def main():
                 pos = int(rng.integers(1, len(p[key])))
                 p[key] = p[key].copy()
                 p[key][pos] = p[key][pos] + (1 << bit)
-        (ff, *_), (fi, *_) = verdicts(p)
+        (fe, *_), (fi, *_) = verdicts(p)
+        fl = linear_verdict(p)[0]
+        ff = fe or fl
         expect.append((int(ff), int(fi)))
+        parts.append((int(fe), int(fl)))
         kinds.append("clean" if fault is None else "fault")
         keys.append(-1 if fault is not None else 2 * f + s)
-        lines.append(f"{n % 4} {int(ff)} {int(fi)}")
+        lines.append(f"{n % 4} {int(ff)} {int(fi)} {int(fe)} {int(fl)}")
         lines += [f"{a} {b}" for a, b in zip(p["x_even"], p["x_odd"])]
         lines += [f"{k} {a} {b} {e}" for k, a, b, e in zip(p["bins"], p["x_re"], p["x_im"], p["x_exp"])]
         lines += [f"{k} {a} {b} {e}" for k, a, b, e in zip(p["bins"], p["y_re"], p["y_im"], p["y_exp"])]
@@ -435,6 +635,8 @@ def main():
     (build / "passes.txt").write_text("\n".join(lines) + "\n")
 
     x_fail, x_all, o_fail, o_all = flip_shares(rng, [p for _, _, p in clean[:80]])
+    lin_fail, lin_all = linear_flip_shares([p for _, _, p in clean[16:80:2]])
+    example = slow_pulse_example()
     stats = [
         f"clean passes {len(clean)}, failing {len(clean_fail)}" + "".join(f", {c}" for c in clean_fail),
         f"forward margin {margin_f:.4f} of the tolerance ({worst_f})",
@@ -443,10 +645,21 @@ def main():
         f"o flips past the tolerance {o_fail} of {o_all} ({100.0 * o_fail / o_all:.1f}%)",
         f"testbench passes {len(plan)}, expected forward fails {sum(e[0] for e in expect)},"
         f" inverse fails {sum(e[1] for e in expect)}",
+        f"linear margin {margin_l:.4f} of the tolerance ({worst_l})",
+        f"expected forward fails by energy {sum(e[0] for e in parts)}, by the linear rules"
+        f" {sum(e[1] for e in parts)}, linear boundary passes {len(lin_edge)}",
     ]
+    for row, name in enumerate(("the linear rules", "the energy check", "either")):
+        stats.append(f"X flips failing {name}, by bit: "
+                     + " ".join(f"{b}:{100.0 * f / t:.1f}%" for b, (f, t) in enumerate(zip(lin_fail[row], lin_all))))
+        stats.append(f"X flips failing {name} {int(lin_fail[row].sum())} of {int(lin_all.sum())}"
+                     f" ({100.0 * lin_fail[row].sum() / lin_all.sum():.1f}%)")
+    stats += [f"slow pulse, Im of FFT bin 5 bit {b}: E_X {e}, energy fail {int(fe)} at {r:.2f} of its"
+              f" tolerance, linear fail {int(fl)} at {w:.2f} of the linear bound" for b, e, fe, r, fl, w in example]
     (build / "stats.txt").write_text("\n".join(stats) + "\n")
     np.savez(build / "expect.npz", expect=np.array(expect), kinds=np.array(kinds), keys=np.array(keys),
-             clean_fail=len(clean_fail), margin_f=margin_f, margin_i=margin_i)
+             clean_fail=len(clean_fail), margin_f=margin_f, margin_i=margin_i, margin_l=margin_l,
+             parts=np.array(parts), example=np.array([r[4] for r in example]))
 
 
 if __name__ == "__main__":

@@ -3,11 +3,11 @@
 module tb_energy;
   import lh_pkg::*;
 
-  localparam int unsigned MaxPass = 256;
+  localparam int unsigned MaxPass = 400;
   localparam longint unsigned PipeLatency = 1397;  // window beat to its bin
   localparam longint unsigned VerdictLimit = 40;
   localparam longint unsigned ResetCycles = 4;
-  localparam longint unsigned Timeout = 1_000_000;
+  localparam longint unsigned Timeout = 3_000_000;
   localparam int ResetPass = 20;  // reset while this pass's bins leave the split
   localparam int ResetBin = 500;
   localparam longint unsigned LateInverse = 5000;  // held inverse, four passes in flight
@@ -48,6 +48,8 @@ module tb_energy;
   int pass_id[MaxPass];
   int want_fwd[MaxPass];
   int want_inv[MaxPass];
+  int want_energy[MaxPass];  // forward energy check alone
+  int want_linear[MaxPass];  // linear rules alone
   int w_even[MaxPass][FftN];
   int w_odd[MaxPass][FftN];
   int xb_bin[MaxPass][NumBins];
@@ -71,8 +73,9 @@ module tb_energy;
     code = $fscanf(fd, "%d", n_pass);
     if (code != 1 || n_pass > MaxPass) $fatal(1, "bad pass count");
     for (int p = 0; p < n_pass; p++) begin
-      code = $fscanf(fd, "%d %d %d", pass_id[p], want_fwd[p], want_inv[p]);
-      if (code != 3) $fatal(1, "bad header of pass %0d", p);
+      code = $fscanf(fd, "%d %d %d %d %d", pass_id[p], want_fwd[p], want_inv[p], want_energy[p],
+                     want_linear[p]);
+      if (code != 5) $fatal(1, "bad header of pass %0d", p);
       for (int m = 0; m < FftN; m++) begin
         code = $fscanf(fd, "%d %d", a, b);
         if (code != 2) $fatal(1, "bad window line");
@@ -203,6 +206,8 @@ module tb_energy;
   end
 
   // XBIN DRIVER
+  int xbin_pass = 0;
+
   initial begin
     xbin_valid = 1'b0;
     xbin = '0;
@@ -213,6 +218,7 @@ module tb_energy;
       while (cycle < win_end_at[p] + PipeLatency + longint'($urandom % 40) && !skipped(p)) @(posedge clk);
       xbin_start_at[p] = cycle;
       xbin_started[p] = 1'b1;
+      xbin_pass = p;
       for (int k = 0; k < NumBins && !skipped(p); k++) begin
         while (stall(16) && k > 0) begin
           xbin_valid <= 1'b0;
@@ -358,6 +364,64 @@ module tb_energy;
     end
   end
 
+  // FORWARD PARTS
+  // The energy and linear verdicts of the forward check are also taken inside the checker, so a
+  // pass that fails one of them still shows whether the other agrees with the reference.
+  int energy_q[$];
+  int linear_q[$];
+  int got_energy[MaxPass];
+  int got_linear[MaxPass];
+
+  always @(posedge clk) begin
+    int p;
+    if (!rst_n) begin
+      energy_q.delete();
+      linear_q.delete();
+    end else begin
+      if (xbin_valid && xbin.last) begin
+        got_energy[xbin_pass] = -1;
+        got_linear[xbin_pass] = -1;
+        energy_q.push_back(xbin_pass);
+        linear_q.push_back(xbin_pass);
+      end
+      if (dut.fc3_valid_q) begin
+        if (energy_q.size() == 0) begin
+          $display("ERROR: energy verdict with no pass waiting");
+          errors++;
+        end else begin
+          p = energy_q.pop_front();
+          got_energy[p] = int'(dut.fc3_fail_q);
+          if (int'(dut.fc3_id_q) != pass_id[p] || got_energy[p] != want_energy[p]) begin
+            $display("ERROR: pass %0d energy verdict id %0d fail %0d, expected id %0d fail %0d", p,
+                     dut.fc3_id_q, dut.fc3_fail_q, pass_id[p], want_energy[p]);
+            errors++;
+          end
+        end
+      end
+      if (dut.lin_done) begin
+        if (linear_q.size() == 0) begin
+          $display("ERROR: linear verdict with no pass waiting");
+          errors++;
+        end else begin
+          p = linear_q.pop_front();
+          got_linear[p] = int'(dut.lin_fail);
+          if (int'(dut.lin_id) != pass_id[p] || got_linear[p] != want_linear[p]) begin
+            $display("ERROR: pass %0d linear verdict id %0d fail %0d, expected id %0d fail %0d", p,
+                     dut.lin_id, dut.lin_fail, pass_id[p], want_linear[p]);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    for (int p = 0; p < MaxPass; p++) begin
+      got_energy[p] = -2;
+      got_linear[p] = -2;
+    end
+  end
+
   // END
   initial begin
     int fd;
@@ -381,8 +445,8 @@ module tb_energy;
     end
     fd = $fopen("verdicts.txt", "w");
     for (int p = 0; p < n_pass; p++) begin
-      $fdisplay(fd, "%0d %0d %0d %0d %0d", p, pass_id[p], got_latency[p] >= 0 ? got_fwd[p] : -1,
-                got_latency[p] >= 0 ? got_inv[p] : -1, got_latency[p]);
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", p, pass_id[p], got_latency[p] >= 0 ? got_fwd[p] : -1,
+                got_latency[p] >= 0 ? got_inv[p] : -1, got_latency[p], got_energy[p], got_linear[p]);
     end
     $fclose(fd);
     $display("verdicts %0d, dropped by the reset %0d, passes below %0d skipped after it", verdicts,

@@ -1,4 +1,4 @@
-// Forward and inverse energy checks of the transform, one verdict per pass.
+// Energy and linear checks of the transform, one verdict per pass.
 `include "lh_assert.svh"
 
 module lh_fft_energy
@@ -160,6 +160,9 @@ module lh_fft_energy
   logic fc1_valid_q;
   logic [PassIdW-1:0] fc1_id_q;
   logic [SumXW-1:0] fc1_sumx_q;
+  logic [SxW-1:0] fc1_sx_q;
+  logic [SxRootW-1:0] fc1_root_q;
+  logic fc1_ready_q;
   logic signed [ExpW-1:0] fc1_exp_q;
   logic fc1_bad_q;
   logic fc2_valid_q;
@@ -200,10 +203,10 @@ module lh_fft_energy
   // EX 2^12 = SX 2^(2 E_X + 1), so the side with the negative power is shifted instead
   assign fc_left = (fc_exp_clamped >= 0) ? 6'(2 * fc_exp_clamped + 1) : 6'd0;
   assign fc_right = (fc_exp_clamped < 0) ? 6'(-2 * fc_exp_clamped - 1) : 6'd0;
-  assign fc_root1 = {1'b0, sx_root_tab_q[fc1_id_q]} + 1'b1;
+  assign fc_root1 = {1'b0, fc1_root_q} + 1'b1;
   assign fc_tol = ((FwdTolW'(fc_root1) * FwdTolW'(FwdGain)) << fc_lin_shift)
                 + (FwdTolW'(1) << fc_bias_shift);
-  assign fc_energy = CmpW'(sx_tab_q[fc1_id_q]) << FwdUnitShift;
+  assign fc_energy = CmpW'(fc1_sx_q) << FwdUnitShift;
 
   // lo 2^u <= lhs <= hi 2^u, compared as lo <= floor(lhs / 2^u) and ceil(lhs / 2^u) <= hi
   assign fc_quot = fc2_lhs_q >> fc2_right_q;
@@ -216,6 +219,9 @@ module lh_fft_energy
       fc1_valid_q <= 1'b0;
       fc1_id_q    <= '0;
       fc1_sumx_q  <= '0;
+      fc1_sx_q    <= '0;
+      fc1_root_q  <= '0;
+      fc1_ready_q <= 1'b0;
       fc1_exp_q   <= '0;
       fc1_bad_q   <= 1'b0;
       fc2_valid_q <= 1'b0;
@@ -231,15 +237,19 @@ module lh_fft_energy
     end else begin
       fc1_valid_q <= fc_start;
       if (fc_start) begin
-        fc1_id_q   <= sumx_id;
-        fc1_sumx_q <= sumx;
-        fc1_exp_q  <= ex;
-        fc1_bad_q  <= ex_bad;
+        // The tables are read here to keep their multiplexers off the tolerance path.
+        fc1_id_q    <= sumx_id;
+        fc1_sumx_q  <= sumx;
+        fc1_sx_q    <= sx_tab_q[sumx_id];
+        fc1_root_q  <= sx_root_tab_q[sumx_id];
+        fc1_ready_q <= sx_ready_q[sumx_id];
+        fc1_exp_q   <= ex;
+        fc1_bad_q   <= ex_bad;
       end
       fc2_valid_q <= fc1_valid_q;
       if (fc1_valid_q) begin
         fc2_id_q    <= fc1_id_q;
-        fc2_bad_q   <= fc1_bad_q || !fc_range_ok || !sx_ready_q[fc1_id_q];
+        fc2_bad_q   <= fc1_bad_q || !fc_range_ok || !fc1_ready_q;
         fc2_lo_q    <= $signed(fc_energy) - $signed(CmpW'(fc_tol));
         fc2_hi_q    <= $signed(fc_energy) + $signed(CmpW'(fc_tol));
         fc2_lhs_q   <= CmpW'(fc1_sumx_q) << fc_left;
@@ -252,6 +262,29 @@ module lh_fft_energy
       end
     end
   end
+
+  // LINEAR CHECK
+  logic lin_done;
+  logic [PassIdW-1:0] lin_id;
+  logic lin_fail;
+  logic [NumIds-1:0] lin_fail_q;
+  logic [NumIds-1:0] lin_ready_q;
+
+  lh_fft_energy_lin #(
+      .RootW(SxRootW)
+  ) u_linear (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .win_valid_i (win_valid_i),
+      .win_i       (win_i),
+      .xbin_valid_i(xbin_valid_i),
+      .xbin_i      (xbin_i),
+      .root_i      (sx_root_tab_q),
+      .root_ready_i(sx_ready_q),
+      .done_o      (lin_done),
+      .id_o        (lin_id),
+      .fail_o      (lin_fail)
+  );
 
   // YBIN ENERGY
   logic sy_done;
@@ -429,6 +462,9 @@ module lh_fft_energy
   logic [EoutW-1:0] ic1_eout_q;
   logic ic1_over_q;
   logic signed [ExpW-1:0] ic1_emax_q;
+  logic signed [ExpW-1:0] ic1_ey_q;
+  logic [EinRootW-1:0] ic1_root_q;
+  logic [SumYW-1:0] ic1_sy_q;
   logic ic2_valid_q;
   logic [PassIdW-1:0] ic2_id_q;
   logic ic2_bad_q;
@@ -444,15 +480,20 @@ module lh_fft_energy
   logic [InvTolW-1:0] ic_tol;
   logic [CmpW-1:0] ic_ein;
   logic [CmpW-1:0] ic_eout;
+  logic ic_fwd_fail;
 
   assign ic_start = ot_valid_q && ot_last_q;
 
-  assign ic_span = exp_wide_t'(ic1_emax_q) - exp_wide_t'($signed(ey_tab_q[ic1_id_q]));
+  // A forward verdict that is not ready counts as a failure.
+  assign ic_fwd_fail = fwd_fail_q[ic1_id_q] || !fwd_ready_q[ic1_id_q] || lin_fail_q[ic1_id_q]
+      || !lin_ready_q[ic1_id_q];
+
+  assign ic_span = exp_wide_t'(ic1_emax_q) - exp_wide_t'(ic1_ey_q);
   assign ic_delta = (ic_span <= 0) ? 5'd0 : (ic_span > exp_wide_t'(InvSpan)) ? 5'(InvSpan) : 5'(ic_span);
-  assign ic_root1 = {1'b0, ein_root_tab_q[ic1_id_q]} + 1'b1;
+  assign ic_root1 = {1'b0, ic1_root_q} + 1'b1;
   assign ic_tol = ((InvTolW'(ic_root1) << InvGainShift) << ic_delta)
                 + (InvTolW'(1) << (6'(InvBiasShift) + 6'({ic_delta, 1'b0})));
-  assign ic_ein = CmpW'({sy_tab_q[ic1_id_q], EinShift'(0)});
+  assign ic_ein = CmpW'({ic1_sy_q, EinShift'(0)});
   assign ic_eout = CmpW'(ic1_eout_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -462,6 +503,9 @@ module lh_fft_energy
       ic1_eout_q     <= '0;
       ic1_over_q     <= 1'b0;
       ic1_emax_q     <= '0;
+      ic1_ey_q       <= '0;
+      ic1_root_q     <= '0;
+      ic1_sy_q       <= '0;
       ic2_valid_q    <= 1'b0;
       ic2_id_q       <= '0;
       ic2_bad_q      <= 1'b0;
@@ -473,17 +517,20 @@ module lh_fft_energy
     end else begin
       ic1_valid_q <= ic_start;
       if (ic_start) begin
+        // The tables are read here to keep their multiplexers off the tolerance path.
         ic1_id_q   <= ot_id_q;
         ic1_eout_q <= eout_sum;
         ic1_over_q <= eout_over;
         ic1_emax_q <= emax_next;
+        ic1_ey_q   <= ey_tab_q[ot_id_q];
+        ic1_root_q <= ein_root_tab_q[ot_id_q];
+        ic1_sy_q   <= sy_tab_q[ot_id_q];
       end
       ic2_valid_q <= ic1_valid_q;
       if (ic1_valid_q) begin
         ic2_id_q       <= ic1_id_q;
         ic2_bad_q      <= ic1_over_q || ey_bad_tab_q[ic1_id_q] || !ein_ready_q[ic1_id_q];
-        // A forward verdict that is not ready counts as a failure.
-        ic2_fwd_fail_q <= fwd_fail_q[ic1_id_q] || !fwd_ready_q[ic1_id_q];
+        ic2_fwd_fail_q <= ic_fwd_fail;
         ic2_diff_q     <= (ic_eout >= ic_ein) ? ic_eout - ic_ein : ic_ein - ic_eout;
         ic2_tol_q      <= ic_tol;
       end
@@ -509,6 +556,8 @@ module lh_fft_energy
       sx_ready_q     <= '0;
       fwd_fail_q     <= '0;
       fwd_ready_q    <= '0;
+      lin_fail_q     <= '0;
+      lin_ready_q    <= '0;
       sy_tab_q       <= '0;
       ein_root_tab_q <= '0;
       ey_tab_q       <= '0;
@@ -527,6 +576,10 @@ module lh_fft_energy
         fwd_fail_q[fc3_id_q]  <= fc3_fail_q;
         fwd_ready_q[fc3_id_q] <= 1'b1;
       end
+      if (lin_done) begin
+        lin_fail_q[lin_id]  <= lin_fail;
+        lin_ready_q[lin_id] <= 1'b1;
+      end
       if (sy_done) begin
         sy_tab_q[sumy_id]     <= sumy;
         ey_tab_q[sumy_id]     <= ey;
@@ -540,6 +593,7 @@ module lh_fft_energy
       // a verdict frees its entries for the next pass with this id
       if (ic2_valid_q) begin
         fwd_ready_q[ic2_id_q] <= 1'b0;
+        lin_ready_q[ic2_id_q] <= 1'b0;
         ein_ready_q[ic2_id_q] <= 1'b0;
       end
     end
@@ -565,8 +619,9 @@ module lh_fft_energy
   // ASSERTIONS
   `LH_ASSERT(SxRootFree, sx_done |-> !sx_root_busy, clk_i, rst_ni)
   `LH_ASSERT(EinRootFree, sy_done |-> !ein_root_busy, clk_i, rst_ni)
-  `LH_ASSERT(SxReadyForCompare, fc1_valid_q |-> sx_ready_q[fc1_id_q], clk_i, rst_ni)
+  `LH_ASSERT(SxReadyForCompare, fc1_valid_q |-> fc1_ready_q, clk_i, rst_ni)
   `LH_ASSERT(ForwardReadyForVerdict, ic1_valid_q |-> fwd_ready_q[ic1_id_q], clk_i, rst_ni)
+  `LH_ASSERT(LinearReadyForVerdict, ic1_valid_q |-> lin_ready_q[ic1_id_q], clk_i, rst_ni)
   `LH_ASSERT(InverseReadyForVerdict, ic1_valid_q |-> ein_ready_q[ic1_id_q], clk_i, rst_ni)
   `LH_ASSERT(WinIdSteady, sq_valid_q && !sx_first_q |-> sq_id_q == win_frame_id_q, clk_i, rst_ni)
   `LH_ASSERT(YsmpIdSteady, ot_valid_q && !eout_first_q |-> ot_id_q == ysmp_frame_id_q, clk_i, rst_ni)
