@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan, and each fault below was shown with a worked case. A second review of the plan and the
-requirements added the cases R1 to R5. The table keeps the failing case, its severity, the fix
+requirements added the cases R1 to R5. The two reorder buffers and the retry were reviewed
+in the same way once designed (R6 to R8), and so were the datapath checks, the retry rules
+and the classifier (R9 to R12). The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A covering test marked "not built" is in the test plan but
 does not run yet, and the README's known-issues list carries it. The tests are described in
 the test plan.
@@ -77,9 +79,10 @@ the test plan.
      - For slow pulses neighbouring samples at the peak differ by about A/6,250, so an 18-bit
        coarse search picks the wrong sample on about 2% of events.
      - serious
-     - Delay and amplitude come from exact one-point DFTs at the coarse peak and its two
-       neighbours.
-     - top test ``physics`` with slow pulses
+     - Delay and amplitude come from exact one-point DFTs at the coarse peak and its
+       neighbours, two on each side since top-level runs found coarse peaks two samples
+       from the maximum.
+     - top test ``physics`` with slow pulses, 4,800 events of ``make accept`` (``physics``)
    * - DR10
      - Linear INT8 feature codes leave low-energy amplitudes with one or two codes, so the
        network agrees with the floating-point one on fewer than 98% of events.

@@ -432,8 +432,8 @@ Peak search and refinement
 
 The coarse peak ``nc`` is the smallest ``n`` in ``[DELAY_WIN.MIN, DELAY_WIN.MAX]`` with the
 largest ``yhat[n]``, compared as exact values. If ``MIN > MAX`` the whole range 0 to 2047 is
-searched. The filter then recomputes ``y`` at ``nc - 1``, ``nc`` and ``nc + 1`` (modulo 2,048)
-from the check copy without intermediate rounding:
+searched. The filter then recomputes ``y`` at the five candidates ``nc - 2`` to ``nc + 2``
+(modulo 2,048) from the check copy without intermediate rounding:
 
 .. code-block:: text
 
@@ -441,7 +441,9 @@ from the check copy without intermediate rounding:
    S(n)  = sum over k = 0..1024 of w[k] * (Yc[k].re * Tc[(k n) mod 2048] - Yc[k].im * Ts[(k n) mod 2048])
 
 The refined index ``n*`` is the candidate with the largest ``S``, the first of
-``nc - 1, nc, nc + 1`` on ties. The record fields are
+``nc - 2, nc - 1, nc, nc + 1, nc + 2`` on ties. Two candidates on each side are needed because
+the rounding of the transform can move the coarse peak two samples from the true maximum of a
+slow pulse. The record fields are
 
 .. code-block:: text
 
@@ -1209,9 +1211,10 @@ checks below fails.
 
   The first term of ``B`` covers the rounding of ``Yp`` and of the inverse split, and the
   second the roundings inside the inverse pipeline.
-* Neighbour check. ``S(nc - 1) + S(nc + 1)`` is formed a second time from its own copy of the
-  check-buffer word, its own phases (started from the second peak search's ``nc``) and its own
-  table values, and must equal the sum of the two neighbour sums exactly.
+* Neighbour check. ``S(nc - 2) + S(nc - 1) + S(nc + 1) + S(nc + 2)`` is formed a second time
+  from its own copy of the check-buffer word, its own phases (started from the second peak
+  search's ``nc``) and its own table values, and must equal the sum of the four neighbour sums
+  exactly.
 * Second peak search. A second search on the same inverse outputs must give the same ``nc``,
   ``yhat[nc]`` and ``emax``.
 * Second result. AMP, DELAY and CHI2 are computed a second time from second copies of

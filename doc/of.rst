@@ -3,8 +3,8 @@ Optimal filter
 
 ``lh_of`` multiplies every forward bin by the channel's filter, returns the pipeline copy of
 ``Y`` to ``lh_fft`` and keeps a wider check copy. After the inverse transform it finds the
-coarse peak in the delay window, recomputes ``y`` at the peak and its two neighbours from the
-check copy, and forms the amplitude and chi-square. The arithmetic is that of the interface
+coarse peak in the delay window, recomputes ``y`` at the peak and at two samples on each side
+of it from the check copy, and forms the amplitude and chi-square. The arithmetic is that of the interface
 specification, sections "Filter product", "Peak search and refinement" and "Chi-square". Every
 result carries the verdict of the checks in section "Datapath checks".
 
@@ -45,14 +45,22 @@ running best is replaced on a tie only by a lower index. ``DELAY_WIN`` is sample
 first beat of each frame and held for the frame. The search also delivers the key of the peak,
 from which the linear check recovers ``yhat[nc]``, and the largest exponent of the frame.
 
-``lh_of_refine`` reads bins 1 to 1024 once and keeps three accumulators, and a fourth one for
-the neighbour check. The phase of each candidate advances by ``n`` per bin, modulo 2,048.
-``Tc`` and ``Ts`` come from a quarter-wave table in ``lh_cos_pkg``, shared with the transform
-and written by ``rtl/pkg/gen_cos.py``, which also checks the folded table against all 2,048
-points of both functions. It is split into banks of 128 entries to keep synthesis from
-inferring a memory over the flow's 4,096-bit limit.
+``lh_of_refine`` reads bins 1 to 1024 once and keeps five accumulators, one per candidate from
+``nc - 2`` to ``nc + 2``, and a sixth for the neighbour check. The phase of each candidate
+advances by ``n`` per bin, modulo 2,048. ``Tc`` and ``Ts`` come from a quarter-wave table in
+``lh_cos_pkg``, shared with the transform and written by ``rtl/pkg/gen_cos.py``, which also
+checks the folded table against all 2,048 points of both functions. It is split into banks of
+128 entries to keep synthesis from inferring a memory over the flow's 4,096-bit limit.
 
-``lh_of_result`` picks ``n*``, shifts ``S(n*)`` with rounding and saturation, and forms
+All five candidates share the read of a bin, so the refinement takes the same 1,030 cycles as
+it did with three. The neighbour copy adds its four cosine values, and its four sine values, in
+the lookup stage and multiplies each sum once. That keeps it at two multipliers, but puts two
+adder levels after the table lookup, a path that has not been timed.
+
+``lh_of_result`` picks ``n*`` in two cycles. The first compares ``nc - 2`` with ``nc - 1`` and
+``nc`` with ``nc + 1``. The second takes the better of the two winners and then compares it
+with ``nc + 2``. Only a strictly larger sum replaces a lower candidate, which gives the first
+candidate on ties. The unit then shifts ``S(n*)`` with rounding and saturation, and forms
 ``AMP^2 * NORM_M`` with a shift-and-add multiplier. ``R`` is then subtracted in 32-bit chunks
 from the lowest set position upwards. The chunk below the binary point gives the rounding and
 sticky bits. Exponents far apart cost chunks instead of adder width, so the result stays exact
@@ -102,7 +110,8 @@ two sides do not share that register. The table lists the register groups.
        and ``emax``
    * - Refinement: read data, phases, table values, products, sums of ``nc``
      - linear check
-   * - Refinement: the same for ``nc - 1`` and ``nc + 1``, and the neighbour copy
+   * - Refinement: the same for ``nc - 2``, ``nc - 1``, ``nc + 1`` and ``nc + 2``, and the
+       neighbour copy
      - neighbour check
    * - Refinement shared registers (read data, bin weight, context copy)
      - neighbour check and linear check, or second result for the context
@@ -151,8 +160,8 @@ The cost of each check, from the RTL:
    * - Second peak search
      - a second ``lh_of_peak``
    * - Neighbour check
-     - two phase accumulators, four table lookups, two 31 x 19 multipliers and a 61-bit
-       accumulator
+     - four phase accumulators, eight table lookups, two 31 x 20 multipliers, a 62-bit
+       accumulator and a four-input 62-bit adder with a compare
    * - Second result
      - no second unit, about 74 cycles per pass and a 76-bit copy of the first result
    * - Linear check
@@ -166,6 +175,32 @@ the check buffer is released as soon as the refinement has read it. ``SUMX`` can
 this way because ``X`` is not kept, and the neighbour sums cannot because a second read of the
 check buffer would hold it past the start of the product two passes later. Those two are second
 instances. The design was not synthesized after these changes.
+
+Five candidates instead of three add two candidate accumulators with their phases, four table
+lookups and four 31 x 18 multipliers, and widen the neighbour copy as listed above. We compared
+only generic gate counts from Yosys (``synth -flatten`` without a cell library), given below.
+Neither the refinement time nor the cycle count of the result arithmetic changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Module
+     - Three candidates
+     - Five candidates
+     - Flops added
+   * - ``lh_of_refine``
+     - 49,689 cells
+     - 79,331 cells
+     - 661
+   * - ``lh_of_check`` with its ``lh_of_result``
+     - 11,913 cells
+     - 13,731 cells
+     - 185
+   * - ``lh_of``, check buffers as flop models
+     - 522,388 cells
+     - 553,742 cells
+     - 846
 
 Measured
 --------
@@ -191,15 +226,15 @@ Measured
    * - Clean model frames with the linear check firing
      - 0 of 350
    * - Largest ``|u - v| / B`` on those frames
-     - 0.28
+     - 0.19
    * - ``Yp`` bit 9 flips after the product, caught by the linear check
-     - 30 of 88
+     - 26 of 88
    * - ``Yp`` bit 10 flips after the product, caught by the linear check
-     - 55 of 88
+     - 57 of 88
    * - Of those flips, ones moving AMP by more than 0.1%
      - none
    * - Register groups upset in the testbench, caught
-     - 24 of 24
+     - 26 of 26
 
 The model frames are windows of noise, tiny pulses (12 LSB on 1.2 LSB rms noise), pulses with
 baselines of -6,000, 0 and +2,000 LSB, full-scale pulses, zeros, full-scale samples of
@@ -210,7 +245,8 @@ but not AMP, because AMP comes from ``Yc``. Two runs of the same sweep over 2,80
 (the second with the saturating tone) gave no firing and largest ratios of 0.25 and 0.31. They
 caught 273 and 258 of the bit-9 flips (800 and 700 tried) and 488 and 446 of the bit-10 flips.
 Of the flips that moved AMP by more than 0.1%, they caught 5 of 6 and 5 of 5 for bit 9, and 10
-of 12 and 7 of 7 for bit 10. So a flip of ``Yp`` inside the inverse transform that moves AMP
+of 12 and 7 of 7 for bit 10. These two runs were made while the refinement had three
+candidates, which does not change the linear check but can change which flips move AMP. So a flip of ``Yp`` inside the inverse transform that moves AMP
 can escape the linear check, and then only the inverse energy check can see it.
 
 On a further 2,400 frames, 300 of each kind, ``(u - v) / B`` has a standard deviation of 0.04
@@ -224,17 +260,21 @@ Verification
 
 ``make unit-of`` runs ``dv/unit/of`` against a Python model of the specification in exact
 integers and fractions, with the inverse transform of the project's transaction model feeding
-``ysmp``. Every ``ybin`` beat and every result of 36 passes is checked under random grants with
+``ysmp``. Every ``ybin`` beat and every result of 44 passes is checked under random grants with
 blackouts, backpressure and input gaps, then again at full rate after a reset in the middle of
 a product. The passes cover negative peaks, ties in ``yhat`` and ``S``, windows at both edges
 with wrapped neighbours, ``MIN > MAX``, saturated ``AMP``, ``CHI2`` at both clamps, rounding
 halves, an uncorrectable word, windows of every kind through the forward transform, and failed
-forward and inverse verdicts. The expected ``check_fail`` comes from the model. It is 1 for the
+forward and inverse verdicts. Eight passes are built for the five candidates. In four of them
+a tone puts the largest ``S`` at ``nc - 2`` or at ``nc + 2``, each once in the middle of the
+range and once across the wrap between 2,047 and 0. The other four give ties of ``S`` between
+candidates two apart, at ``nc`` of 2047, 0, 1 and 2. ``prep.py`` stops if the model does not
+pick the ``n*`` that a pass was built for. The expected ``check_fail`` comes from the model. It is 1 for the
 three failed verdicts and for the pass whose ``yhat`` is a tie pattern instead of the inverse
 of ``Yp``, and 0 for every other pass. The verdict of each pass arrives 0 to 39 cycles after its last
 inverse output.
 
-Two more full-rate runs then invert one register bit in each of 24 register groups, one group
+Two more full-rate runs then invert one register bit in each of 26 register groups, one group
 per pass, by hierarchical name from the testbench. The bits are chosen so that the upset
 changes the result by far more than any tolerance, and every such pass must report
 ``check_fail``. A second ``lh_of_result`` takes 2,000 vectors over the whole exponent range.

@@ -169,18 +169,20 @@ module lh_of_check
   logic signed [EW-1:0] bound_emax_q;
   logic signed [SW-1:0] sum_q;
   logic signed [MantW-1:0] mant_q;
-  logic signed [PairW-1:0] pair_q;
-  logic signed [PairW-1:0] neighbours_q;
+  logic signed [NeighbourW-1:0] neighbours_dup_q;
+  logic signed [NeighbourW-1:0] neighbours_q;
 
   always_ff @(posedge clk_i) begin
     sum_shift_q <= ShiftW'(t - t_low);
     mant_shift_q <= y_exp - t;
     bound_y_q <= ShiftW'(e_y + EW'(YGuard + 4) - t);
     bound_emax_q <= emax + EW'(EmaxGuard + 4) - t;
-    sum_q <= refined_i.sums[1];
+    sum_q <= refined_i.sums[CandReach];
     mant_q <= mant;
-    pair_q <= refined_i.pair;
-    neighbours_q <= PairW'(signed'(refined_i.sums[0])) + PairW'(signed'(refined_i.sums[2]));
+    neighbours_dup_q <= refined_i.neighbours;
+    neighbours_q <= NeighbourW'(signed'(refined_i.sums[0])) +
+        NeighbourW'(signed'(refined_i.sums[1])) + NeighbourW'(signed'(refined_i.sums[3])) +
+        NeighbourW'(signed'(refined_i.sums[4]));
   end
 
   // Shifts beyond the limits decide the compare by themselves, because |S| < 2^58 and a
@@ -188,7 +190,7 @@ module lh_of_check
   logic signed [CmpW-1:0] u_q, v_q;
   logic [BoundW-1:0] bound_q;
   logic too_far_q;
-  logic pair_fail_q;
+  logic neighbour_fail_q;
 
   always_ff @(posedge clk_i) begin
     u_q <= CmpW'(sum_q >>> sum_shift_q);
@@ -208,7 +210,7 @@ module lh_of_check
       bound_q <= (BoundW'(1) << bound_y_q) + ((bound_emax_q < 0) ? '0 :
           (BoundW'(1) << bound_emax_q[ShiftW-1:0]));
     end
-    pair_fail_q <= (pair_q != neighbours_q);
+    neighbour_fail_q <= (neighbours_dup_q != neighbours_q);
   end
 
   logic signed [CmpW-1:0] diff;
@@ -231,7 +233,7 @@ module lh_of_check
   assign runs_differ = (first_amp_q != arith_res.amp) || (first_chi2_q != arith_res.chi2) ||
       (first_peak_q != arith_res.peak) || (first_no_coef_q != arith_res.no_coef);
   assign fail = chk.fwd_fail || chk.inv_fail || (chk.id != arith_res.id) || linear_fail_q ||
-      pair_fail_q || runs_differ || side_i.mismatch || refined_i.perr || refined_i.ctx.fail;
+      neighbour_fail_q || runs_differ || side_i.mismatch || refined_i.perr || refined_i.ctx.fail;
 
   always_comb begin
     res_o = arith_res;

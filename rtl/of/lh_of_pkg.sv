@@ -16,8 +16,9 @@ package lh_of_pkg;
   localparam int unsigned HdrFieldW = 8;
   localparam int unsigned BufAddrW = 10;
   localparam int unsigned BufWordW = 64;
-  localparam int unsigned NumCand = 3;  // nc - 1, nc, nc + 1
-  localparam int unsigned PairW = SW + 1;  // S(nc - 1) + S(nc + 1)
+  localparam int unsigned NumCand = 5;  // nc - 2 to nc + 2
+  localparam int unsigned CandReach = 2;  // candidates on each side of nc
+  localparam int unsigned NeighbourW = SW + 2;  // S(nc - 2) + S(nc - 1) + S(nc + 1) + S(nc + 2)
   localparam int unsigned KeyW = ExpW + FftW + 2;  // order key of a yhat value
 
   // check buffer word, Yc of one bin with a parity bit per part
@@ -66,7 +67,7 @@ package lh_of_pkg;
     lh_of_ctx_t ctx;
     logic [DelayW11-1:0] nc;
     logic [NumCand-1:0][SW-1:0] sums;  // S(n) bits, two's complement
-    logic [PairW-1:0] pair;  // second computation of the neighbours
+    logic [NeighbourW-1:0] neighbours;  // second computation of the four neighbours
     logic perr;  // check buffer parity
   } lh_of_refined_t;
 

@@ -1,4 +1,4 @@
-// Peak refinement, S(n) at three candidate delays from one read of a check buffer.
+// Peak refinement, S(n) at five candidate delays from one read of a check buffer.
 `include "lh_assert.svh"
 
 module lh_of_refine
@@ -28,10 +28,11 @@ module lh_of_refine
   localparam int unsigned PhaseW = $clog2(CosPoints);
   localparam int unsigned ProdW = YcW + CosValW;
   localparam int unsigned TermDiffW = ProdW + 1;
-  localparam int unsigned PairTrigW = CosValW + 1;
-  localparam int unsigned PairProdW = YcW + PairTrigW;
-  localparam int unsigned PairDiffW = PairProdW + 1;
-  localparam int unsigned NumPair = 2;  // nc - 1 and nc + 1
+  localparam int unsigned NumNeighbour = NumCand - 1;
+  localparam int unsigned DupTrigW = CosValW + 2;  // sum of four table values
+  localparam int unsigned DupProdW = YcW + DupTrigW;
+  localparam int unsigned DupDiffW = DupProdW + 1;
+  localparam int NeighbourOffset[NumNeighbour] = '{-2, -1, 1, 2};
 
   typedef logic signed [CosValW-1:0] trig_t;
 
@@ -70,7 +71,7 @@ module lh_of_refine
   state_e state_q;
   logic rd_buf_q;
   logic [BinW-1:0] bin_q;  // k of the read being issued, 1 .. 1024
-  logic [NumCand-1:0][PhaseW-1:0] step_q;  // candidate delays
+  logic [NumCand-1:0][PhaseW-1:0] step_q;  // candidate delays, nc - 2 first
   logic [NumCand-1:0][PhaseW-1:0] phase_q;  // k * n mod 2048
   lh_of_ctx_t ctx_q;
   logic [DelayW11-1:0] nc_q;
@@ -129,8 +130,8 @@ module lh_of_refine
       ctx_q <= ctx_i[rd_buf_q];
       nc_q  <= peak_nc_i;
       for (int j = 0; j < NumCand; j++) begin
-        step_q[j]  <= peak_nc_i + PhaseW'(j) - PhaseW'(1);
-        phase_q[j] <= peak_nc_i + PhaseW'(j) - PhaseW'(1);
+        step_q[j]  <= peak_nc_i + PhaseW'(j) - PhaseW'(CandReach);
+        phase_q[j] <= peak_nc_i + PhaseW'(j) - PhaseW'(CandReach);
       end
     end else if (issue) begin
       bin_q <= bin_q + 1'b1;
@@ -141,20 +142,20 @@ module lh_of_refine
   // NEIGHBOUR PHASES
   // The second computation of the neighbours keeps its own phases, loaded from the other peak
   // search.
-  logic [NumPair-1:0][PhaseW-1:0] pair_step_q;
-  logic [NumPair-1:0][PhaseW-1:0] pair_phase_q;
+  logic [NumNeighbour-1:0][PhaseW-1:0] dup_step_q;
+  logic [NumNeighbour-1:0][PhaseW-1:0] dup_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_step_q  <= '0;
-      pair_phase_q <= '0;
+      dup_step_q  <= '0;
+      dup_phase_q <= '0;
     end else if (load_q) begin
-      pair_step_q[0]  <= peak_nc_dup_i - PhaseW'(1);
-      pair_step_q[1]  <= peak_nc_dup_i + PhaseW'(1);
-      pair_phase_q[0] <= peak_nc_dup_i - PhaseW'(1);
-      pair_phase_q[1] <= peak_nc_dup_i + PhaseW'(1);
+      for (int j = 0; j < NumNeighbour; j++) begin
+        dup_step_q[j]  <= peak_nc_dup_i + PhaseW'(NeighbourOffset[j]);
+        dup_phase_q[j] <= peak_nc_dup_i + PhaseW'(NeighbourOffset[j]);
+      end
     end else if (issue) begin
-      for (int j = 0; j < NumPair; j++) pair_phase_q[j] <= pair_phase_q[j] + pair_step_q[j];
+      for (int j = 0; j < NumNeighbour; j++) dup_phase_q[j] <= dup_phase_q[j] + dup_step_q[j];
     end
   end
 
@@ -171,9 +172,9 @@ module lh_of_refine
   fold_t cos_fold1_q[NumCand];
   fold_t sin_fold1_q[NumCand];
   logic twice1_q;
-  fold_t pair_cos_fold1_q[NumPair];
-  fold_t pair_sin_fold1_q[NumPair];
-  logic pair_twice1_q;
+  fold_t dup_cos_fold1_q[NumNeighbour];
+  fold_t dup_sin_fold1_q[NumNeighbour];
+  logic dup_twice1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,11 +197,11 @@ module lh_of_refine
         sin_fold1_q[j] <= fold_cos(phase_q[j] - PhaseW'(CosQuarter));
       end
       twice1_q <= (bin_q != BinW'(FftN));
-      for (int j = 0; j < NumPair; j++) begin
-        pair_cos_fold1_q[j] <= fold_cos(pair_phase_q[j]);
-        pair_sin_fold1_q[j] <= fold_cos(pair_phase_q[j] - PhaseW'(CosQuarter));
+      for (int j = 0; j < NumNeighbour; j++) begin
+        dup_cos_fold1_q[j] <= fold_cos(dup_phase_q[j]);
+        dup_sin_fold1_q[j] <= fold_cos(dup_phase_q[j] - PhaseW'(CosQuarter));
       end
-      pair_twice1_q <= (bin_q != BinW'(FftN));
+      dup_twice1_q <= (bin_q != BinW'(FftN));
     end
   end
 
@@ -209,11 +210,21 @@ module lh_of_refine
   trig_t cos2_q[NumCand];
   trig_t sin2_q[NumCand];
   logic twice2_q;
-  logic signed [YcW-1:0] pair_re2_q, pair_im2_q;
-  logic signed [PairTrigW-1:0] pair_cos2_q, pair_sin2_q;
-  logic pair_twice2_q;
+  logic signed [YcW-1:0] dup_re2_q, dup_im2_q;
+  logic signed [DupTrigW-1:0] dup_cos2_q, dup_sin2_q;
+  logic dup_twice2_q;
+  logic signed [DupTrigW-1:0] dup_cos_sum, dup_sin_sum;
   logic perr_q;
   logic rd_perr;
+
+  always_comb begin
+    dup_cos_sum = '0;
+    dup_sin_sum = '0;
+    for (int j = 0; j < NumNeighbour; j++) begin
+      dup_cos_sum += DupTrigW'(table_at(dup_cos_fold1_q[j]));
+      dup_sin_sum += DupTrigW'(table_at(dup_sin_fold1_q[j]));
+    end
+  end
 
   // parity of both parts, checked on every read
   assign rd_perr = (^{rd_data_i.par_re, rd_data_i.re}) || (^{rd_data_i.par_im, rd_data_i.im});
@@ -237,19 +248,11 @@ module lh_of_refine
         sin2_q[j] <= table_at(sin_fold1_q[j]);
       end
       twice2_q <= twice1_q;
-      pair_re2_q <= rd_data_i.re;
-      pair_im2_q <= rd_data_i.im;
-      pair_cos2_q <= PairTrigW'(table_at(
-          pair_cos_fold1_q[0]
-      )) + PairTrigW'(table_at(
-          pair_cos_fold1_q[1]
-      ));
-      pair_sin2_q <= PairTrigW'(table_at(
-          pair_sin_fold1_q[0]
-      )) + PairTrigW'(table_at(
-          pair_sin_fold1_q[1]
-      ));
-      pair_twice2_q <= pair_twice1_q;
+      dup_re2_q <= rd_data_i.re;
+      dup_im2_q <= rd_data_i.im;
+      dup_cos2_q <= dup_cos_sum;
+      dup_sin2_q <= dup_sin_sum;
+      dup_twice2_q <= dup_twice1_q;
     end
   end
 
@@ -257,14 +260,14 @@ module lh_of_refine
   logic signed [ProdW-1:0] prod_c3_q[NumCand];
   logic signed [ProdW-1:0] prod_s3_q[NumCand];
   logic twice3_q;
-  logic signed [PairProdW-1:0] pair_c3_q, pair_s3_q;
-  logic pair_twice3_q;
+  logic signed [DupProdW-1:0] dup_c3_q, dup_s3_q;
+  logic dup_twice3_q;
 
   always_ff @(posedge clk_i) begin
     if (v2_q) begin
-      pair_c3_q <= pair_re2_q * pair_cos2_q;
-      pair_s3_q <= pair_im2_q * pair_sin2_q;
-      pair_twice3_q <= pair_twice2_q;
+      dup_c3_q <= dup_re2_q * dup_cos2_q;
+      dup_s3_q <= dup_im2_q * dup_sin2_q;
+      dup_twice3_q <= dup_twice2_q;
       for (int j = 0; j < NumCand; j++) begin
         prod_c3_q[j] <= yc_re2_q * cos2_q[j];
         prod_s3_q[j] <= yc_im2_q * sin2_q[j];
@@ -276,13 +279,13 @@ module lh_of_refine
   // STAGE 4 DIFFERENCE
   logic signed [TermDiffW-1:0] diff4_q[NumCand];
   logic twice4_q;
-  logic signed [PairDiffW-1:0] pair_diff4_q;
-  logic pair_twice4_q;
+  logic signed [DupDiffW-1:0] dup_diff4_q;
+  logic dup_twice4_q;
 
   always_ff @(posedge clk_i) begin
     if (v3_q) begin
-      pair_diff4_q  <= PairDiffW'(pair_c3_q) - PairDiffW'(pair_s3_q);
-      pair_twice4_q <= pair_twice3_q;
+      dup_diff4_q  <= DupDiffW'(dup_c3_q) - DupDiffW'(dup_s3_q);
+      dup_twice4_q <= dup_twice3_q;
       for (int j = 0; j < NumCand; j++) begin
         diff4_q[j] <= TermDiffW'(prod_c3_q[j]) - TermDiffW'(prod_s3_q[j]);
       end
@@ -292,28 +295,28 @@ module lh_of_refine
 
   // STAGE 5 ACCUMULATE
   logic signed [SW-1:0] sum_q[NumCand];
-  logic signed [PairW-1:0] pair_sum_q;
+  logic signed [NeighbourW-1:0] dup_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
-      pair_sum_q <= '0;
+      dup_sum_q <= '0;
     end else if (load_q) begin
       for (int j = 0; j < NumCand; j++) sum_q[j] <= '0;
-      pair_sum_q <= '0;
+      dup_sum_q <= '0;
     end else if (v4_q) begin
       for (int j = 0; j < NumCand; j++) begin
         sum_q[j] <= sum_q[j] + (twice4_q ? (SW'(diff4_q[j]) <<< 1) : SW'(diff4_q[j]));
       end
-      pair_sum_q <= pair_sum_q + (pair_twice4_q ? (PairW'(pair_diff4_q) <<< 1) :
-          PairW'(pair_diff4_q));
+      dup_sum_q <= dup_sum_q + (dup_twice4_q ? (NeighbourW'(dup_diff4_q) <<< 1) :
+          NeighbourW'(dup_diff4_q));
     end
   end
 
   assign refined_valid_o = (state_q == Hold);
   assign refined_o.ctx = ctx_q;
   assign refined_o.nc = nc_q;
-  assign refined_o.pair = pair_sum_q;
+  assign refined_o.neighbours = dup_sum_q;
   assign refined_o.perr = perr_q;
   for (genvar j = 0; j < NumCand; j++) begin : g_sum
     assign refined_o.sums[j] = sum_q[j];

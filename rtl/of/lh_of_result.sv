@@ -27,6 +27,7 @@ module lh_of_result
   localparam int unsigned PosW = 12;
   localparam int unsigned IdxW = 7;
   localparam int unsigned MulCountW = 6;
+  localparam int unsigned CandW = $clog2(NumCand);
   localparam logic signed [SExpW-1:0] MaxLeftExp = SExpW'(MaxLeft);
   localparam logic signed [SExpW-1:0] MaxRightExp = SExpW'(MaxRight);
   localparam logic signed [PosW-1:0] ChunkPos = PosW'(ChunkW);
@@ -53,8 +54,12 @@ module lh_of_result
   /* verilator lint_off UNUSEDSIGNAL */
   lh_of_refined_t in_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] best_q;
+  logic [CandW-1:0] best_q;  // better of nc - 2 and nc - 1 until PickSecond
   logic signed [SW-1:0] best_sum_q;
+  logic [CandW-1:0] upper_q;  // better of nc and nc + 1
+  logic signed [SW-1:0] upper_sum_q;
+  logic [CandW-1:0] front;
+  logic signed [SW-1:0] front_sum;
   logic signed [AmpW-1:0] amp_q;
 
   assign refined_ready_o = (state_q == Idle);
@@ -64,6 +69,10 @@ module lh_of_result
   for (genvar j = 0; j < NumCand; j++) begin : g_cand
     assign cand_sum[j] = in_q.sums[j];
   end
+
+  // best of the first four, lower pair first on ties
+  assign front = (upper_sum_q > best_sum_q) ? upper_q : best_q;
+  assign front_sum = (upper_sum_q > best_sum_q) ? upper_sum_q : best_sum_q;
 
   // AMPLITUDE OPERANDS
   logic signed [SExpW-1:0] amp_exp;
@@ -147,6 +156,8 @@ module lh_of_result
       in_q <= '0;
       best_q <= '0;
       best_sum_q <= '0;
+      upper_q <= '0;
+      upper_sum_q <= '0;
       amp_q <= '0;
       left_q <= 1'b0;
       shifted_q <= '0;
@@ -180,21 +191,31 @@ module lh_of_result
           end
         end
 
-        // first of nc - 1, nc, nc + 1 on ties
+        // first of nc - 2 to nc + 2 on ties
         PickFirst: begin
           if (cand_sum[1] > cand_sum[0]) begin
-            best_q <= 2'd1;
+            best_q <= CandW'(1);
             best_sum_q <= cand_sum[1];
           end else begin
-            best_q <= 2'd0;
+            best_q <= CandW'(0);
             best_sum_q <= cand_sum[0];
+          end
+          if (cand_sum[3] > cand_sum[2]) begin
+            upper_q <= CandW'(3);
+            upper_sum_q <= cand_sum[3];
+          end else begin
+            upper_q <= CandW'(2);
+            upper_sum_q <= cand_sum[2];
           end
           state_q <= PickSecond;
         end
         PickSecond: begin
-          if (cand_sum[2] > best_sum_q) begin
-            best_q <= 2'd2;
-            best_sum_q <= cand_sum[2];
+          if (cand_sum[4] > front_sum) begin
+            best_q <= CandW'(4);
+            best_sum_q <= cand_sum[4];
+          end else begin
+            best_q <= front;
+            best_sum_q <= front_sum;
           end
           state_q <= AmpShift;
         end
@@ -292,7 +313,7 @@ module lh_of_result
           res_valid_o <= 1'b1;
           res_o.id <= in_q.ctx.id;
           res_o.amp <= amp_q;
-          res_o.peak <= in_q.nc + DelayW11'(best_q) - DelayW11'(1);
+          res_o.peak <= in_q.nc + DelayW11'(best_q) - DelayW11'(CandReach);
           res_o.check_fail <= 1'b0;
           res_o.no_coef <= in_q.ctx.rerr;
           if (borrow_q) res_o.chi2 <= '0;

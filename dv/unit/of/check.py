@@ -17,9 +17,9 @@ failures = []
 if len(reported) + len(upsets) != (2 + rounds) * passes:
     failures.append(f"{len(reported)} results and {len(upsets)} upsets reported in {2 + rounds} runs "
                     f"of {passes} passes")
-if len(upsets) != 24 or any(flag != "1" for *_, flag in upsets):
+if len(upsets) != 26 or any(flag != "1" for *_, flag in upsets):
     failures.append(f"{sum(flag == '1' for *_, flag in upsets)} of {len(upsets)} upsets caught, "
-                    "24 groups expected")
+                    "26 groups expected")
 for i, fields in enumerate(reported):
     want = expected[int(fields[0])].split()
     if list(fields[1:]) != want:

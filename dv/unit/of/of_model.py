@@ -3,6 +3,7 @@ from fractions import Fraction
 
 POINTS = 2048
 BINS = 1025
+REACH = 2  # candidates on each side of the coarse peak
 PAIR_ORDER = [k for j in range(512) for k in (j, 1024 - j)] + [512]
 
 TC = [round(65536 * math.cos(2 * math.pi * i / POINTS)) for i in range(POINTS)]
@@ -69,17 +70,21 @@ def coarse_peak(beats, dmin, dmax):
     return best
 
 
+def candidates(nc):
+    return [(nc + d) % POINTS for d in range(-REACH, REACH + 1)]
+
+
 def result(yc, nc, ex, hdr, sx):
-    cands = [(nc - 1) % POINTS, nc, (nc + 1) % POINTS]
-    sums = [s_at(yc, n) for n in cands]
+    sums = [s_at(yc, n) for n in candidates(nc)]
     return arithmetic(sums, nc, ex, hdr, sx)
 
 
 def arithmetic(sums, nc, ex, hdr, sx):
+    """AMP, CHI2, n* and the sums, with n* the first candidate of the largest S."""
     h_exp, j_exp, norm_e, norm_m = hdr
-    cands = [(nc - 1) % POINTS, nc, (nc + 1) % POINTS]
+    cands = candidates(nc)
     best = 0
-    for j in (1, 2):
+    for j in range(1, len(cands)):
         if sums[j] > sums[best]:
             best = j
     s = sums[best]

@@ -18,6 +18,8 @@ SET_STRIDE = 1032
 XMAX = (1 << 20) - 1
 ARITH_VECTORS = 2000
 SWEEP_FRAMES = 350
+CANDS = 2 * m.REACH + 1
+TONE_BIN = 16  # a 128-sample period, so neighbouring sums differ far beyond table rounding
 rng = random.Random(20261220)
 nrng = np.random.default_rng(7)
 
@@ -273,9 +275,28 @@ def main():
         (8, "w_pulse", 0, (0, 2047), "both_fail"),
     ]
 
+    # The window puts nc two samples from the largest S, or on a tie of S, and the model must
+    # then pick the n* given here. A tone peaks at the delay that tone_peak gives for its mode.
+    tone_peak = {"max_low": 700, "max_high": 1300, "wrap_low": 2046, "wrap_high": 1}
+    refine_cases = [
+        ((6, "tone", 0, (702, 740), "max_low"), 700),
+        ((6, "tone", 0, (1260, 1298), "max_high"), 1300),
+        ((6, "tone", 0, (0, 40), "wrap_low"), 2046),
+        ((6, "tone", 0, (2000, 2047), "wrap_high"), 1),
+        ((6, "cos1", 0, (2047, 2047), "tie_two"), 2047),
+        ((6, "cos1", 0, (0, 0), "tie_two"), 2047),
+        ((5, "bin1024", 0, (1, 1), "tie_two"), 0),
+        ((5, "bin1024", 0, (2, 2), "tie_two"), 0),
+    ]
+    meant = {}
+    for case, peak in refine_cases:
+        meant[len(cases)] = peak
+        cases.append(case)
+
     # special sets and store errors
     sets[5][512] = (40000, 0, 5)
     sets[8][1] = (60000, 0, 9)
+    sets[6][1] = (60000, 0, 11)
     # rounding cases at bin 1024: AMP is an exact half, and R is an odd half or a half plus
     # 2^-10
     sets[5][1024] = (256, 0, 12801)
@@ -295,9 +316,19 @@ def main():
             x = [(0, 0)] * m.BINS
             x[1024] = (32, 0) if mode == "round_tie" else (1, 0)
         elif kind == "bin1":
-            # a negative cosine at bin 1, so all three candidates are negative
+            # a negative cosine at bin 1, so all five candidates are negative
             x = [(0, 0)] * m.BINS
             x[1] = (-XMAX, 0)
+        elif kind == "cos1":
+            # S(n) is a multiple of Tc[n], which is 65536 for n = 2047, 0 and 1
+            x = [(0, 0)] * m.BINS
+            x[1] = (XMAX, 0)
+        elif kind == "tone":
+            # one bin whose Y peaks at the mode's delay
+            hr, hi, _ = sets[ch][TONE_BIN]
+            angle = -2 * math.pi * TONE_BIN * tone_peak[mode] / m.POINTS - math.atan2(hi, hr)
+            x = [(0, 0)] * m.BINS
+            x[TONE_BIN] = (int(round(XMAX * math.cos(angle))), int(round(XMAX * math.sin(angle))))
         elif kind.startswith("w_"):
             x, ex = window_x(kind)
         else:
@@ -319,7 +350,9 @@ def main():
         amp, chi2, peak, sums = m.result(yc, nc, ex, hdrs[ch], sx)
         rerr = int(any(w in errs[ch] for w in list(range(1, 1025)) + [1025, 1026]))
         values, emax = m.beat_values(beats)
-        linear, _ = m.linear_fail(sums[1], yexp, emax, *values[nc])
+        linear, _ = m.linear_fail(sums[m.REACH], yexp, emax, *values[nc])
+        if i in meant and peak != meant[i]:
+            sys.exit(f"prep: pass {i} ({mode}) has nc {nc} and n* {peak}, built for n* {meant[i]}")
         fwd = int(mode in ("fwd_fail", "both_fail"))
         inv = int(mode in ("inv_fail", "both_fail"))
         check = int(linear or fwd or inv)
@@ -351,9 +384,13 @@ def main():
         norm_m = rng.randrange(0, 1 << 24) if rng.random() < 0.9 else 0
         nc = rng.randrange(m.POINTS)
         scale = rng.randrange(0, 58) if kind == 0 else rng.randrange(0, 12)
-        sums = [rng.randrange(-(1 << 58), 1 << 58) >> scale for _ in range(3)]
+        sums = [rng.randrange(-(1 << 58), 1 << 58) >> scale for _ in range(CANDS)]
         if rng.random() < 0.2:
-            sums[rng.randrange(3)] = sums[rng.randrange(3)]
+            sums[rng.randrange(CANDS)] = sums[rng.randrange(CANDS)]
+        if rng.random() < 0.2:
+            # a tie of the largest sum, at any distance
+            first, second = rng.sample(range(CANDS), 2)
+            sums[first] = sums[second] = max(sums)
         sx = rng.randrange(0, 1 << 70) >> rng.randrange(0, 70)
         if kind >= 1:
             # exponents near the useful range, so AMP and CHI2 are rarely clamped
@@ -368,7 +405,10 @@ def main():
                 limit = 1 << max(58 - shift, 1)
                 half = rng.randrange(-limit, limit) | 1
                 best = half << (shift - 1)
-                sums = [best - rng.randrange(1, 1000), best, best - rng.randrange(0, 2)]
+                sums = [best - rng.randrange(1, 1000) for _ in range(CANDS)]
+                at = rng.randrange(CANDS)
+                sums[at] = best
+                sums[rng.choice([j for j in range(CANDS) if j != at])] = best - rng.randrange(0, 2)
             amp = m.arithmetic(sums, nc, ex, (h_exp, 0, 0, 0), 0)[0]
             t2 = Fraction(amp * amp * norm_m) * Fraction(2) ** norm_e
             e1 = min(norm_e, -1) - rng.randrange(0, 45)

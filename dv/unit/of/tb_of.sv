@@ -270,7 +270,7 @@ module tb_of;
   always @(posedge clk) begin
     if (rst_n && res_valid && res.check_fail) begin
       $display("  checks: linear %0d neighbours %0d runs %0d peaks %0d buffer parity %0d product %0d verdict %0d %0d",
-               dut.u_check.linear_fail_q, dut.u_check.pair_fail_q, dut.u_check.runs_differ,
+               dut.u_check.linear_fail_q, dut.u_check.neighbour_fail_q, dut.u_check.runs_differ,
                dut.side_q.mismatch, dut.refined.perr, dut.refined.ctx.fail, dut.u_check.chk.fwd_fail,
                dut.u_check.chk.inv_fail);
     end
@@ -408,7 +408,7 @@ module tb_of;
   // UPSETS
   // One register bit of a chosen group is inverted for a chosen pass, by hierarchical name, at
   // a falling edge, so the next rising edge sees the upset value.
-  localparam int NumUpsets = 24;
+  localparam int NumUpsets = 26;
   localparam string UpsetName[NumUpsets] = '{
       "coefficient prefetch buffer",
       "X operand, pipeline copy",
@@ -433,7 +433,9 @@ module tb_of;
       "refinement read data",
       "result arithmetic amplitude",
       "result output register",
-      "first run copy of CHI2"
+      "first run copy of CHI2",
+      "refinement S(nc - 2)",
+      "refinement S(nc + 2)"
   };
   int upset_group[MaxPasses];
   bit upset_done[MaxPasses];
@@ -543,15 +545,17 @@ module tb_of;
           upset_done[p] = 1'b1;
         end
       end
-      16, 17, 18, 19, 20: begin
+      16, 17, 18, 19, 20, 24, 25: begin
         // the phase goes wrong from bin 3 on, the other upsets hit at bin 100
         if (dut.u_refine.ctx_q.id == id && dut.u_refine.state_q == 3'd2 &&
             dut.u_refine.bin_q == BinW'((upset_group[p] == 19) ? 3 : 100)) begin
-          if (upset_group[p] == 16) dut.u_refine.sum_q[1][45] = !dut.u_refine.sum_q[1][45];
-          if (upset_group[p] == 17) dut.u_refine.sum_q[0][45] = !dut.u_refine.sum_q[0][45];
-          if (upset_group[p] == 18) dut.u_refine.pair_sum_q[45] = !dut.u_refine.pair_sum_q[45];
-          if (upset_group[p] == 19) dut.u_refine.phase_q[1][9] = !dut.u_refine.phase_q[1][9];
+          if (upset_group[p] == 16) dut.u_refine.sum_q[2][45] = !dut.u_refine.sum_q[2][45];
+          if (upset_group[p] == 17) dut.u_refine.sum_q[1][45] = !dut.u_refine.sum_q[1][45];
+          if (upset_group[p] == 18) dut.u_refine.dup_sum_q[45] = !dut.u_refine.dup_sum_q[45];
+          if (upset_group[p] == 19) dut.u_refine.phase_q[2][9] = !dut.u_refine.phase_q[2][9];
           if (upset_group[p] == 20) dut.u_refine.yc_re2_q[28] = !dut.u_refine.yc_re2_q[28];
+          if (upset_group[p] == 24) dut.u_refine.sum_q[0][45] = !dut.u_refine.sum_q[0][45];
+          if (upset_group[p] == 25) dut.u_refine.sum_q[4][45] = !dut.u_refine.sum_q[4][45];
           upset_done[p] = 1'b1;
         end
       end
@@ -568,7 +572,7 @@ module tb_of;
           upset_done[p] = 1'b1;
         end
       end
-      default: begin
+      23: begin
         if (dut.u_check.state_q == 3'd3 && dut.refined.ctx.id == id) begin
           dut.u_check.first_chi2_q[2] = !dut.u_check.first_chi2_q[2];
           upset_done[p] = 1'b1;
@@ -758,7 +762,7 @@ module tb_of;
     int unsigned norm_m;
     longint amp, chi2;
     logic [SumxW-1:0] sumx;
-    logic [SW-1:0] sum0, sum1, sum2;
+    logic [SW-1:0] sum0, sum1, sum2, sum3, sum4;
     longint start;
     longint issued;
     longint longest;
@@ -772,7 +776,7 @@ module tb_of;
     for (int v = 0; v < count; v++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %h %d %h %h %h %d %d %d",
+          "%d %d %d %d %d %h %d %h %h %h %h %h %d %d %d",
           ex,
           h_exp,
           j_exp,
@@ -783,11 +787,13 @@ module tb_of;
           sum0,
           sum1,
           sum2,
+          sum3,
+          sum4,
           amp,
           chi2,
           peak
       );
-      if (n != 13) $fatal(1, "of_arith.txt short at vector %0d", v);
+      if (n != 15) $fatal(1, "of_arith.txt short at vector %0d", v);
       arith_in = '0;
       arith_in.ctx.id = PassIdW'(v);
       arith_in.ctx.ex = ExpW'(ex);
@@ -801,6 +807,8 @@ module tb_of;
       arith_in.sums[0] = sum0;
       arith_in.sums[1] = sum1;
       arith_in.sums[2] = sum2;
+      arith_in.sums[3] = sum3;
+      arith_in.sums[4] = sum4;
       @(negedge clk);
       while (!arith_ready) @(negedge clk);
       arith_valid = 1'b1;
