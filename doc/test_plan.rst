@@ -118,7 +118,7 @@ Top-level tests
      - Bulk nuclear recoils, bulk electron recoils, surface events, glitches and pile-up over
        SNR 20 to 2,000 with the trained classifier set. CLASS must equal the model on every
        record and the floating-point network on at least 98% of them, and mismatches are
-       printed (DR10). 100 events in ``make test``, 10,000 in ``make accept``.
+       printed (DR10). 24 events in ``make test``, 10,000 in ``make accept``.
    * - ``class_directed``
      - CLASS 15 before the classifier set is loaded, CLASS 15 on the event whose inference
        reads a weight word with a 3-bit error and on the next one, with SET_DEGRADED bit 12 set

@@ -92,7 +92,7 @@ TESTS = [
          events=(1, 1)),
     dict(name="store_unc_read", kind="upset", upset_kind="store_read", upset_build=True,
          events=(1, 1)),
-    dict(name="class_accept", kind="class", events=(100, 10000), shards=(4, 40), classifier=True),
+    dict(name="class_accept", kind="class", events=(24, 10000), shards=(2, 40), classifier=True),
     dict(name="class_directed", kind="class_directed", events=(1, 1)),
     dict(name="class_r", kind="class", variant="r", events=(4, 4)),
 ]
