@@ -27,3 +27,6 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export CORNERS = slow fast
 export LIB_FILES = $(SLOW_LIB_FILES) $(ADDITIONAL_SLOW_LIBS)
+
+# UNIT HIERARCHY
+export SYNTH_CANONICALIZE_TCL = $(LH_ROOT)/syn/keep_units.tcl

@@ -1,3 +1,8 @@
+set fanout_limit 16
+set macro_halo 40.0
+set cell_density 0.5
+
+# DESIGN
 read_lef $::env(TECH_LEF)
 read_lef $::env(SC_LEF)
 foreach lef $::env(SRAM_LEFS) {
@@ -10,23 +15,238 @@ foreach lib $::env(SRAM_LIBS) {
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN)
 read_sdc $::env(SDC)
+source $::env(PLATFORM_DIR)/setRC.tcl
+set_dont_use $::env(DONT_USE_CELLS)
+set_max_fanout $fanout_limit [current_design]
 
-# The reset net leaves the synchronizer unbuffered before placement, so its recovery checks and
-# the paths that start at the synchronizer are timed only after buffering in the layout flow.
-set sta_recovery_removal_checks_enabled 0
-set_false_path -from [get_cells -hierarchical *u_rst_sync.sync_q*]
+# FLOORPLAN
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macros {}
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set width [expr {double([$master getWidth]) / $dbu}]
+  set height [expr {double([$master getHeight]) / $dbu}]
+  if {[$master isBlock]} {
+    lappend macros [list $inst $width $height]
+    set macro_area [expr {$macro_area + $width * $height}]
+  } else {
+    set cell_area [expr {$cell_area + $width * $height}]
+  }
+}
+set macros [lsort -real -decreasing -index 2 $macros]
 
-# UNBUFFERED
-puts "worst slack [sta::format_time [sta::worst_slack_cmd max] 3]"
-puts "Ten worst endpoints"
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
+# Macros are packed in rows of the core width, alternately at the bottom and the top edge.
+proc pack_rows {macros core_width halo} {
+  set rows {}
+  set row {}
+  set row_width 0.0
+  set row_height 0.0
+  foreach macro $macros {
+    lassign $macro inst width height
+    if {$row_width + $width > $core_width} {
+      lappend rows [list $row $row_height]
+      set row {}
+      set row_width 0.0
+      set row_height 0.0
+    }
+    lappend row [list $inst $row_width]
+    set row_width [expr {$row_width + $width + $halo}]
+    set row_height [expr {max($row_height, $height)}]
+  }
+  if {[llength $row] > 0} {
+    lappend rows [list $row $row_height]
+  }
+  return $rows
+}
 
-# BUFFERED
-# High-fanout nets are buffered without placement, so the timing is not set by their load.
-initialize_floorplan -die_area {0 0 6000 6000} -core_area {20 20 5980 5980} -site CoreSite
-repair_design -max_wire_length 0
+# The core grows until the rows leave room for the standard cells at the placement density.
+set side [expr {ceil(sqrt($macro_area + $cell_area / $cell_density))}]
+while 1 {
+  set rows [pack_rows $macros $side $macro_halo]
+  set rows_height 0.0
+  foreach entry $rows {
+    set rows_height [expr {$rows_height + [lindex $entry 1] + $macro_halo}]
+  }
+  if {($side - $rows_height) * $side >= $cell_area / $cell_density} {
+    break
+  }
+  set side [expr {ceil(1.05 * $side)}]
+}
+set die [expr {$side + 40.0}]
+initialize_floorplan -die_area "0 0 $die $die" -core_area "20 20 [expr {$die - 20}] [expr {$die - 20}]" \
+  -site CoreSite
+source $::env(PLATFORM_DIR)/make_tracks.tcl
+puts [format "floorplan: %d macros, %.2f mm2 of macros, %.2f mm2 of cells, die %.0f um square" \
+  [llength $macros] [expr {$macro_area / 1e6}] [expr {$cell_area / 1e6}] $die]
 
-puts "buffered worst slack [sta::format_time [sta::worst_slack_cmd max] 3]"
-puts "Ten worst buffered endpoints"
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
-report_checks -path_delay max -fields {slew cap} -digits 3
+# MACRO PLACEMENT
+# Pins face the middle of the core, where the standard cells go.
+set bottom_y 20.0
+set top_y [expr {$die - 20.0}]
+set side_index 0
+foreach entry $rows {
+  lassign $entry row row_height
+  if {$side_index % 2 == 0} {
+    set y $bottom_y
+    set orient MX
+    set bottom_y [expr {$bottom_y + $row_height + $macro_halo}]
+  } else {
+    set y [expr {$top_y - $row_height}]
+    set orient R0
+    set top_y [expr {$top_y - $row_height - $macro_halo}]
+  }
+  foreach placed $row {
+    lassign $placed inst x
+    place_inst -name [$inst getName] -location [list [expr {20.0 + $x}] $y] -orient $orient \
+      -status FIRM
+  }
+  incr side_index
+}
+
+# TIE CELLS
+# Synthesis leaves one tie cell per module, which the design repair does not buffer, so every
+# constant input gets its own tie cell, as in the layout flow's floorplan step.
+foreach {cell port} {sg13g2_tielo L_LO sg13g2_tiehi L_HI} {
+  set library [get_name [get_property [lindex [get_lib_cell $cell] 0] library]]
+  repair_tie_fanout -separation 0 $library/$cell/$port
+}
+
+# GLOBAL PLACEMENT
+# Synthesis buffers are removed first, as the layout flow does before timing-driven placement,
+# so that the repair below buffers each net for its placed length.
+remove_buffers
+
+# Placement stops at 30% overflow instead of the flow's 10% to shorten the run on the full
+# design. The wire estimates need the cells spread, not legal.
+global_placement -density 0.65 -skip_io -overflow 0.3
+
+# Pins are placed next to the cells they serve once the cells are spread.
+place_pins -hor_layers Metal3 -ver_layers Metal2
+estimate_parasitics -placement
+puts "parasitics: estimated from the global placement with the platform's layer RC"
+
+# CHECKS
+proc check_fanout {block limit} {
+  set clock_nets {}
+  foreach clock [all_clocks] {
+    foreach net [sta::find_clk_nets $clock] {
+      dict set clock_nets [$net getName] 1
+    }
+  }
+  set high_fanout 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [dict exists $clock_nets [$net getName]]} {
+      continue
+    }
+    set loads 0
+    foreach iterm [$net getITerms] {
+      if {[$iterm isInputSignal]} {
+        incr loads
+      }
+    }
+    if {$loads > $limit} {
+      if {$high_fanout < 20} {
+        set driver [$net getFirstOutput]
+        set cell [expr {$driver == "NULL" ? "no cell" : [[[$driver getInst] getMaster] getName]}]
+        puts "net [$net getName] driven by $cell has $loads loads"
+      }
+      incr high_fanout
+    }
+  }
+  puts "nets above a fanout of $limit: $high_fanout"
+  return $high_fanout
+}
+
+# Each of the ten worst endpoints is listed with the net of highest load on its path.
+proc report_figures {stage} {
+  puts [format "%s worst slack %s ns" $stage [sta::format_time [sta::worst_slack_cmd max] 3]]
+  puts [format "%s total negative slack %s ns" $stage \
+    [sta::format_time [sta::total_negative_slack_cmd max] 3]]
+  puts [format "%s failing endpoints %d" $stage [sta::endpoint_violation_count max]]
+  puts [format "%s cell area %.3f mm2" $stage [expr {[rsz::design_area] * 1e6}]]
+  puts "$stage ten worst paths"
+  set scene [sta::cmd_scene]
+  set count 0
+  foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    set worst_net ""
+    set worst_cap -1.0
+    set worst_fanout 0
+    set stages 0
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if {[get_property $pin direction] != "output" || [sta::Pin_is_top_level_port $pin]} {
+        continue
+      }
+      incr stages
+      set net [get_nets -of_objects $pin]
+      set cap [$net capacitance $scene max]
+      if {$cap > $worst_cap} {
+        set worst_cap $cap
+        set worst_net [get_full_name $net]
+        set worst_fanout [llength [get_pins -of_objects $net -filter "direction == input"]]
+      }
+    }
+    incr count
+    puts [format "%s path %d: slack %.3f ns, %d stages, from %s to %s,\
+      heaviest net %s of %s pF and fanout %d" $stage $count [get_property $path_end slack] \
+      $stages [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]] $worst_net \
+      [sta::format_capacitance $worst_cap 3] $worst_fanout]
+    if {$count == 10} {
+      break
+    }
+  }
+
+  # Failing endpoints by the unit that holds them, with the worst path into each unit.
+  set units {front ring sched fft of cstore class out}
+  foreach unit $units {
+    dict set failing $unit 0
+  }
+  dict set failing other 0
+  foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
+                      -endpoint_path_count 1 -slack_max 0 -sort_by_slack] {
+    set endpoint [get_full_name [get_property $path_end endpoint]]
+    set unit other
+    regexp {^u_top\.(?:g_class\.)?u_([a-z]+)/} $endpoint -> unit
+    if {$unit ni $units} {
+      set unit other
+    }
+    if {[dict get $failing $unit] == 0} {
+      dict set worst $unit [format "%.3f ns from %s to %s" [get_property $path_end slack] \
+        [get_full_name [get_property $path_end startpoint]] $endpoint]
+    }
+    dict incr failing $unit
+  }
+  foreach unit [concat $units other] {
+    set name [expr {$unit == "other" ? "top level and ports" : "lh_$unit"}]
+    if {[dict get $failing $unit] == 0} {
+      puts "$stage unit $name: no failing endpoint"
+    } else {
+      puts "$stage unit $name: [dict get $failing $unit] failing endpoints, worst [dict get $worst $unit]"
+    }
+  }
+  report_checks -path_delay max -fields {slew cap fanout} -digits 3
+}
+
+# DESIGN REPAIR
+# The figures are reported before a fanout failure ends the run, so that they can be read.
+repair_design -verbose -match_cell_footprint
+set high_fanout [check_fanout $block $fanout_limit]
+report_figures repaired
+if {$high_fanout > 0} {
+  exit 1
+}
+
+# TIMING REPAIR
+if {$::env(REPAIR_TIMING)} {
+  repair_timing -setup -skip_last_gasp -match_cell_footprint
+  set high_fanout [check_fanout $block $fanout_limit]
+  report_figures "timing repaired"
+  if {$high_fanout > 0} {
+    exit 1
+  }
+}

@@ -3,22 +3,26 @@
 Linhares-PSD is a 12-channel, 14-bit, 500 kS/s pulse classifier for a cryogenic detector
 tower, written in SystemVerilog. It triggers on a decimated FIR, keeps the last 4,096 samples
 of every channel in ECC-protected ring buffers, and runs a 2,048-sample frequency-domain
-optimal filter through one block-floating-point FFT pipeline. Each trigger leaves as one
-CRC-protected record on a 32-bit AXI4-Stream port. Configuration and coefficient loads use
-APB4. The whole block runs on one 64 MHz clock.
+optimal filter through one block-floating-point FFT pipeline whose every pass is checked and
+re-run once on a failure. Coefficients sit in a BCH-protected store, and in -C an INT8 network
+classifies each event. Each trigger leaves as one CRC-protected record on a 32-bit
+AXI4-Stream port. Configuration and coefficient loads use APB4. The whole block runs on one
+64 MHz clock.
 
 ```
- ADC bus ─► lh_front ──samples──────────► lh_ring  (12 x 1024x64, SECDED)
-              │ events, pulse marks          │ windows
+ ADC bus ─► lh_front ──samples──────────► lh_ring  (12 x 1024x64, SECDED, error log)
+              │ events, pulse marks          │ windows, baseline checks
               ▼                              ▼
-           lh_sched ──passes──────────► lh_fft ◄────► lh_of ◄── lh_cstore
-              │ ▲ channel results ◄──────────────────────┘         ▲
+           lh_sched ──passes, re-runs──► lh_fft ◄────► lh_of ◄── lh_cstore (BCH 64,51)
+              │ ▲ results, check verdicts ◄──────────────┘         ▲
               ▼                                                     │
-           lh_out ──► AXI4-Stream records      APB4 ── registers, loads
+           lh_class (-C) ──► lh_out ──► AXI4-Stream records         │
+                               APB4 ── registers, loads, error logs ┘
 ```
 
 Two variants are built from one top: `lh_psd_c` (Linhares-PSD-C, with the classifier) and
-`lh_psd_r` (Linhares-PSD-R, with raw windows in the records instead).
+`lh_psd_r` (Linhares-PSD-R, without it). The raw windows that -R is meant to append to selected
+records are not built yet.
 
 ## Features
 
@@ -26,17 +30,25 @@ Two variants are built from one top: `lh_psd_c` (Linhares-PSD-C, with the classi
   per-channel thresholds and holdoff, a coincidence window with multiplicity, and pulse marks
   for pile-up.
 - Ring buffers of 4,096 samples per channel under a (64,57) extended Hamming code, with a
-  background scrub of the words written since reset.
-- Admission against each window's overwrite deadline, a 16-entry event queue with refusal
-  runs, and one overflow record per refused trigger.
+  background scrub of the words written since reset and an eight-entry log of double errors.
+- Admission against each window's overwrite deadline with a reserve for one re-run, a
+  16-entry event queue with refusal runs, and one overflow record per refused trigger.
 - A radix-2^2 single-path delay feedback 1,024-point FFT with convergent block floating point,
   real split and inverse split, shared by the forward and inverse transforms of every pass.
-- Optimal filter with a check copy of the product, coarse peak search and exact one-point
-  refinement of amplitude and delay, and a chi-square.
+  Two reorder buffers make a filter hold of any length safe, and the delay lines are shift
+  registers or two-port SRAM macros.
+- Optimal filter with a check copy of the product, coarse peak search, exact one-point
+  refinement of amplitude and delay over five candidates, and a chi-square.
+- Datapath checks on every pass: energy checks of the forward and inverse transforms, a linear
+  check of the forward transform at four window samples, the filter's product, linear,
+  neighbour, peak-search and result checks, parity on the filter's buffers, and a duplicated
+  baseline and subtraction in the ring. A pass that fails is re-run once from the ring.
 - Coefficient store under a (64,51) extended BCH code (double-error correcting, triple-error
   detecting) with a two-cycle decoder, write-back of corrected words, a scrubber that checks
   each set's CRC-32, an error log read over APB, per-set test-and-hold, and the APB load
   protocol with CRC-32 read-back.
+- In -C, a 48-32-16-4 INT8 classifier with affine and logarithmic feature codes, one
+  multiply-accumulate per cycle and its weights held in the store for the whole inference.
 - Triple-voted configuration registers and set state, kept as three copies through
   synthesis, and event and overflow records with CRC-32.
 - A C register header in `sw/lh_psd_regs.h`.
@@ -62,7 +74,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | `make elab` | Yosys reads both variants and checks for latches, loops, undriven and multiply driven nets |
 | `make accept` | top-level acceptance tests at full counts |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
-| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step, timed with OpenSTA inside OpenROAD |
+| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step and a size table per unit, then a global placement, `repair_design` and timing with wires estimated from the placement |
 
 `make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab` and
 `make mutants`.
@@ -71,37 +83,85 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Amplitude error against the double-precision filter, SNR above 20 | 0.3% rms | 0.0026% rms over 138 channels (12 events) | `make test` (`physics`) |
-| Delays equal to the floating-point argmax | 99% of events | 12 of 12 events | `make test` (`physics`) |
-| Cycles per 12-channel event, first window read to last result | 40,000 | 33,763 | `make test` (`cycles`) |
-| Overflow records at Poisson 500 events/s | none | none in 60 triggers per variant | `make test` (`burst_500`) |
-| Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass about 7,270 cycles, each further pass 2,421 cycles | `make test` (`unit-fft`) |
-| Synthesized size with SRAM macros | none | -C: 603,295 cells, 16.5 mm2. -R: 603,205 cells, 16.5 mm2 | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement, unbuffered | 0 ns or more | -C: -64.4 ns. -R: -68.7 ns | `make synth` |
-| The same with high-fanout nets buffered | 0 ns or more | -C: -37.2 ns. -R: -37.3 ns | `make synth` |
+| Amplitude error against the double-precision filter, SNR above 20 | 0.3% rms | 0.0029% rms over 46,904 channels of 4,000 events, 0.0027% over 800 further events | `make accept` (`physics`, 4,800 of 10,000 events) |
+| Delays equal to the floating-point argmax | 99% of events | 4,769 of 4,800 events (99.35%), measured with three refinement candidates | `make accept` (`physics`, 4,800 of 10,000 events) |
+| The same, reduced count | as above | 12 of 12 events, amplitude error 0.0033% rms | `make test` (`physics`) |
+| Cycles per 12-channel event, first window read to last result | 40,000 | 33,835 | `make test` (`cycles`) |
+| Overflow records at Poisson 500 events/s | none | none in 57 triggers (-C) and 53 (-R) | `make test` (`burst_500`, `burst_500_r`) |
+| Records while other channels' sets are reloaded during a 500 events/s burst | all equal to the model | 24 events and 17 loads; 400 events and 240 loads | `make test` (`burst_reload`); one 400-event shard of `make accept` |
+| Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass 7,303 cycles, each further pass 2,421 cycles, bit-exact under filter holds of up to 9,062 cycles | `make unit-fft` |
+| CLASS against the bit-accurate model and the floating-point network | every event, and 98% of events | 110 of 110 records and 110 of 110 records, in 100 events (the count in `make test` is now 24) | `make test` (`class_accept`) |
+| Clean passes without a check failure | every pass | no retry and zero CNT_RETRY and CNT_CHECK_FAIL over noise, tiny and full-scale pulses on baselines of -6,000 to +2,000 LSB and a saturated channel | `make test` (`checks_clean`) |
+| Worst clean frame against the energy and forward linear tolerances | below 1 | 0.060 (forward energy), 0.025 (inverse energy), 0.279 (forward linear) | `make unit-energy` |
+| Amplitude-moving single upsets caught and re-run | 99% | 101 of 119 (84.9%) in 2,000 upsets, measured before the forward linear check and the re-run charge | `make accept` (`upset_campaign`) |
 | Deliberate test bugs caught | all, at most two waived as equivalent | 30 of 30, none waived | `make mutants` |
+| Synthesized size with SRAM macros | none | -C: 650,337 cells, 40,223 flops, 16.8 mm2. -R: 643,393 cells, 38,733 flops, 16.6 mm2 | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C: -11.301 ns (9,770 failing endpoints). -R: -12.378 ns | `make synth` |
 
-The acceptance tests at full counts (`make accept`) were not run for these figures. The
-synthesis figures were measured before the coefficient store's error log was added.
+The size of each unit in -C, from `make synth` (totals include the 40 SRAM macros):
+
+| Unit | Cells | Flops | Macros | mm2 |
+|---|---|---|---|---|
+| lh_front | 20,869 | 2,583 | 1 | 0.465 |
+| lh_ring | 14,497 | 2,544 | 12 | 3.451 |
+| lh_sched | 78,920 | 7,268 | 0 | 1.033 |
+| lh_fft | 261,713 | 11,483 | 18 | 4.942 |
+| lh_of | 208,542 | 6,314 | 2 | 2.598 |
+| lh_cstore | 9,238 | 1,281 | 7 | 3.368 |
+| lh_class | 10,568 | 1,490 | 0 | 0.182 |
+| lh_out | 45,986 | 7,258 | 0 | 0.734 |
+
+The synthesis figures were measured before the five-candidate refinement, the forward linear
+check, the ring error log and the read-deadline rule were added; the placement and timing
+steps ran on that netlist.
+`make accept` prints its plan before it starts. On 8 cores it is expected to take about 5 h
+20 min (42 CPU-hours at about 60,000 simulated cycles per second), of which `physics` takes
+1 h 14 min. It has not been run in full.
 
 ## Known issues
 
-- The classifier (lh_class) is not built. Every -C record carries CLASS 15, "class not valid".
-- The -R raw-window selection, payload and trailer are not built. -R records carry no raw windows.
-- The datapath checks are not built: the Parseval checks, the linear check at the coarse peak,
-  the duplicated peak search, neighbour recomputation, chi-square and baseline, and the retry.
-  No record gets "check failed" or "retried", and the upset campaign does not exist yet.
-- Ring double errors are counted but not entered in an error log. CNT_TMR counts the register
-  file's voted copies only, not those of the store and the scheduler.
-- `make synth` misses 64 MHz. The first attempt gave -633.5 ns, set by the unbuffered reset
-  net. With the reset net left to the layout flow, the unbuffered worst slack is set by
-  high-fanout nets (the queue-head select of the 1,248-bit record descriptor is the worst).
-  With those nets buffered the worst path is the read of a flop-built delay line in the FFT's
-  second normalizer (-37.2 ns in -C, -37.3 ns in -R). Placement and `make pnr` were not run.
-- `make accept` has not been run. A separate 400-event physics run gave delays equal on exactly
-  99.0% of events (four slow-pulse channels one sample off), which is on the limit.
-- Coverage, formal proofs and the gate-level netlist test are not set up.
-- lh_of may hold the split's output for at most 372 cycles per frame. A longer hold would
-  overwrite the reorder buffer, and only a simulation assertion guards it.
+- The -R raw-window selection, payload and trailer are not built, and the lock is not kept
+  for a readout. -R records carry no raw windows, and DR5 and DR6 have no test.
+- `upset_campaign` fails its 99% target and is listed in `dv/tests/known_issues.txt`. A single
+  upset in a transform tag, a delay-line pointer, the split's slot register or the inverse
+  split's beat register can stop the pipeline, and later passes are then lost to overruns
+  until a reset, because no watchdog restarts the datapath. An upset of the filter's header
+  state register gives wrong values without a flag on every later pass. Upsets of delay-line
+  data that the energy checks missed are the target of the forward linear check, which was
+  added after the 2,000-upset run and has not been measured at that count.
+- The check tolerances hold about six standard deviations of the rounding noise, not a worst
+  case: both energy checks, the forward linear check and the filter's linear check.
+- Registers not covered by a comparison: the filter's control registers, the channel number
+  of its coefficient fetch, the checks' own registers, permanent faults of the result
+  arithmetic (computed twice on one unit), and the pass id, last tag and status bits of the
+  ring's window stream.
+- If a begin of a channel set arrives while a pass of that channel waits for its re-run and
+  the re-run reads an uncorrectable word, the channel carries "no coefficients" without
+  "degraded", because the store does not mark a loading set degraded.
+- CNT_TMR counts the register file's voted copies only, not those of the store and the
+  scheduler.
+- `make synth` misses 64 MHz. Timed on a global placement with estimated wires after
+  `repair_design`, the worst -C path (-11.3 ns) is the combinational APB read from `paddr_i`
+  to `prdata_o` in lh_out, followed by the APB write decode into the voted registers (-9.4 ns),
+  the scheduler's admission-to-queue logic (-7.2 ns), the inverse split's use of the
+  synchronized reset as data (-7.6 ns), the ring macros' input wires (-7.2 ns), the
+  classifier's features from the queue head (-6.1 ns), the store's write buffer from
+  `paddr_i` (-5.5 ns), the FIR multiplier after its history macro (-3.3 ns) and the filter's
+  refinement products (-1.0 ns). In -R the fanout check fails on one undriven-by-repair net
+  (the unused classifier grant of the store, 28 loads), so `make synth` exits non-zero there.
+  None of these paths has been fixed in the RTL yet, and `repair_timing`, hold, the fast corner
+  and `make pnr` were not run.
+- `make accept` has not been run in full. Of its 10,000 physics events 4,800 were run (with
+  three refinement candidates), the classifier was checked on 110 records at the top level,
+  and the 2,000-upset campaign predates the forward linear check. Every unequal delay was a
+  near-tie within the precision of the 18-bit transform and the 17-bit coefficients, except
+  two whose coarse peak was two samples away, which the five-candidate refinement reaches.
+- Physics events are 1,600 samples apart, and the tail of a large slow pulse reaches the next
+  window. Design and reference see the same window.
+- The model's record timing leaves out the classifier's inference of about 2,224 cycles. No
+  current test has pile-up marks or resets near a classified record.
+- Coverage, formal proofs, the gate-level netlist test and `make pnr` are not set up, although
+  every unit now runs at the top level. lh_class has no rows in the mutant table, whose lines
+  were drawn before it existed.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
