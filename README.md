@@ -147,8 +147,9 @@ steps ran on that netlist.
   synchronized reset as data (-7.6 ns), the ring macros' input wires (-7.2 ns), the
   classifier's features from the queue head (-6.1 ns), the store's write buffer from
   `paddr_i` (-5.5 ns), the FIR multiplier after its history macro (-3.3 ns) and the filter's
-  refinement products (-1.0 ns). In -R the fanout check fails on one undriven-by-repair net
-  (the unused classifier grant of the store, 28 loads), so `make synth` exits non-zero there.
+  refinement products (-1.0 ns). In -R the fanout check fails on one net that `repair_design`
+  left unbuffered (the classifier grant inside the store, 28 loads), so `make synth` exits
+  non-zero there.
   None of these paths has been fixed in the RTL yet, and `repair_timing`, hold, the fast corner
   and `make pnr` were not run.
 - `make accept` has not been run in full. Of its 10,000 physics events 4,800 were run (with
