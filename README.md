@@ -84,7 +84,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Amplitude error against the double-precision filter, SNR above 20 | 0.3% rms | 0.0029% rms over 46,904 channels of 4,000 events, 0.0027% over 800 further events | `make accept` (`physics`, 4,800 of 10,000 events) |
-| Delays equal to the floating-point argmax | 99% of events | 4,769 of 4,800 events (99.35%), measured with three refinement candidates | `make accept` (`physics`, 4,800 of 10,000 events) |
+| Delays equal to the floating-point argmax | 99% of events | 4,769 of 4,800 events (99.35%) with three refinement candidates, 4,771 (99.40%) with five (the two events that differ were rerun) | `make accept` (`physics`, 4,800 of 10,000 events) |
 | The same, reduced count | as above | 12 of 12 events, amplitude error 0.0033% rms | `make test` (`physics`) |
 | Cycles per 12-channel event, first window read to last result | 40,000 | 33,835 | `make test` (`cycles`) |
 | Overflow records at Poisson 500 events/s | none | none in 57 triggers (-C) and 53 (-R) | `make test` (`burst_500`, `burst_500_r`) |
@@ -114,6 +114,51 @@ The size of each unit in -C, from `make synth` (totals include the 40 SRAM macro
 The synthesis figures were measured before the five-candidate refinement, the forward linear
 check, the ring error log and the read-deadline rule were added; the placement and timing
 steps ran on that netlist.
+### Delay misses
+
+The physics acceptance ran 4,800 events at the top level (`make accept`, `physics`, seeds 777000
+to 777007 with 500 events each and 778000 to 778003 with 200 each), with three refinement
+candidates. Every record equalled the model's, and 31 channel delays in 31 events differed
+from the double-precision argmax. Each is a near-tie, with the reference's two values 1e-8 to
+5e-5 of the peak apart. Seven are decided the other way by the 17-bit stored coefficients
+already in double precision, and 22 by the fixed-point refinement. Two had their coarse peak
+two samples from the argmax, and the five-candidate refinement now reaches it, as the
+top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
+
+| Seed | SEQ | Channel | SNR | DELAY | Reference | Cause |
+|---|---|---|---|---|---|---|
+| 777000 | 20 | 8 | 35 | -5 | -4 | refinement precision |
+| 777000 | 134 | 3 | 2069 | 6 | 5 | refinement precision |
+| 777000 | 200 | 11 | 158 | -2 | -3 | refinement precision |
+| 777000 | 300 | 11 | 73 | -1 | 0 | 17-bit coefficients |
+| 777001 | 88 | 5 | 29 | -7 | -6 | 17-bit coefficients |
+| 777001 | 126 | 9 | 107 | -1 | 0 | refinement precision |
+| 777001 | 229 | 5 | 42 | -4 | -3 | 17-bit coefficients |
+| 777001 | 294 | 0 | 53 | 1 | 0 | refinement precision |
+| 777001 | 304 | 3 | 991 | -2 | -1 | refinement precision |
+| 777001 | 373 | 5 | 26 | -4 | -5 | refinement precision |
+| 777001 | 477 | 5 | 1544 | 3 | 4 | 17-bit coefficients |
+| 777001 | 479 | 5 | 82 | -4 | -3 | refinement precision |
+| 777002 | 321 | 1 | 2654 | 5 | 4 | refinement precision |
+| 777002 | 397 | 3 | 63 | -4 | -3 | 17-bit coefficients |
+| 777002 | 478 | 11 | 137 | 2 | 3 | 17-bit coefficients |
+| 777003 | 68 | 3 | 988 | 2 | 3 | refinement precision |
+| 777003 | 81 | 5 | 94 | -4 | -3 | refinement precision |
+| 777003 | 315 | 9 | 92 | -3 | -2 | 17-bit coefficients |
+| 777003 | 327 | 11 | 32 | -7 | -8 | refinement precision |
+| 777003 | 331 | 5 | 30 | -1 | -3 | coarse peak two away, reached by five candidates |
+| 777004 | 240 | 7 | 342 | 2 | 3 | refinement precision |
+| 777005 | 100 | 7 | 59 | -6 | -5 | refinement precision |
+| 777005 | 245 | 5 | 1382 | 6 | 5 | refinement precision |
+| 777006 | 94 | 7 | 23 | -14 | -16 | coarse peak two away, reached by five candidates |
+| 777007 | 489 | 1 | 390 | 6 | 5 | refinement precision |
+| 778000 | 89 | 5 | 61 | -1 | 0 | refinement precision |
+| 778001 | 142 | 11 | 270 | -1 | -2 | refinement precision |
+| 778001 | 152 | 8 | 63 | 1 | 2 | refinement precision |
+| 778002 | 166 | 4 | 28 | -2 | -1 | refinement precision |
+| 778003 | 57 | 7 | 102 | -3 | -4 | refinement precision |
+| 778003 | 153 | 9 | 640 | 2 | 3 | refinement precision |
+
 `make accept` prints its plan before it starts. On 8 cores it is expected to take about 5 h
 20 min (42 CPU-hours at about 60,000 simulated cycles per second), of which `physics` takes
 1 h 14 min. It has not been run in full.
