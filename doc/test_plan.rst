@@ -173,44 +173,54 @@ that stops the pipeline is a miss. After a stop or a miss the run starts again f
 the upsets still to come, because a missed upset can leave wrong state behind that spoils
 every later event.
 
-We ran the 2,000-upset campaign once on the design with the checks and the retry, before the
-re-run charge of 120 periods was added to admission. One of its 40 runs was repeated after
-the restart on a miss was added, because one upset had spoiled the rest of it.
+We ran the 2,000-upset campaign twice. The first run was on the design with the energy checks,
+the filter's checks and the retry, before the re-run charge and the forward linear check. The
+second run was on the design with every check built.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15
+   :widths: 40 15 15
 
    * - Outcome
-     - Upsets
+     - First run
+     - Second run
    * - caught
      - 120
+     - 115
    * - flagged
      - 45
+     - 15
    * - false alarm
      - 101
+     - 112
    * - harmless
      - 1,610
+     - 1,665
    * - small change
      - 106
+     - 81
    * - missed
      - 18
+     - 12
 
-101 of the 119 amplitude-moving upsets were caught or flagged (84.9%), below the 99% target.
-The misses fall into three groups:
+The first run caught or flagged 101 of 119 amplitude-moving upsets (84.9%), and the second 77
+of 89 (86.5%), both below the 99% target. The misses of the second run fall into three groups:
 
-* seven upsets in the transform's delay lines (six in the shift-register lines of stage pairs 2
-  to 4 and one in a read pointer of pair 1) moved an amplitude by 0.1 to 0.35% and passed
-  every check;
-* ten upsets in pipeline tags, delay-line track registers, a twiddle register, a RAM read
-  register, the inverse split's beat counter and the split's slot register stopped the
-  pipeline, so the passes after them were lost to overruns;
-* one upset of the filter's header state (``u_of.u_product.hdr_state_q``) left wrong values
-  after the re-run and in every later pass.
+* six upsets stopped the pipeline, so the passes after them were lost to overruns. They hit
+  bit 1 of a tag in the first butterfly of pair 0 (three times), the inverse split's written
+  and beat registers, and the product's valid register in the filter;
+* three upsets changed the coefficients that both copies of the product use, so every filter
+  check agreed. They hit the filter's prefetch write pointer (bits 1 and 2, 0.7% and 2.6%) and
+  one prefetch word;
+* three upsets moved an amplitude by 0.1 to 0.7% past every check. They hit the transform's
+  input register (bit 12, 0.12%), a twiddle product in pair 2 (0.21%) and a tag-rebuild
+  counter of a pair 2 delay line (0.64%).
 
-71 of the 101 false alarms were in the filter, 36 of them in the check buffers, which hold
-only the check copy of ``Y``. The 100-upset run of ``make test`` on the later design caught 1
-of 4 amplitude-moving upsets.
+In the first run, seven of the 18 misses were in the delay lines' data, which the forward
+linear check now covers, ten stopped the pipeline, and one upset of the filter's header state
+(``u_of.u_product.hdr_state_q``) left wrong values in every later pass. Most false alarms are
+upsets of the check copies and the check buffers, which a parity or duplicate check sees
+although the result did not move.
 
 Planned tests
 -------------

@@ -90,10 +90,10 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Overflow records at Poisson 500 events/s | none | none in 57 triggers (-C) and 53 (-R) | `make test` (`burst_500`, `burst_500_r`) |
 | Records while other channels' sets are reloaded during a 500 events/s burst | all equal to the model | 24 events and 17 loads; 400 events and 240 loads | `make test` (`burst_reload`); one 400-event shard of `make accept` |
 | Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass 7,303 cycles, each further pass 2,421 cycles, bit-exact under filter holds of up to 9,062 cycles | `make unit-fft` |
-| CLASS against the bit-accurate model and the floating-point network | every event, and 98% of events | 110 of 110 records and 110 of 110 records, in 100 events (the count in `make test` is now 24) | `make test` (`class_accept`) |
+| CLASS against the bit-accurate model and the floating-point network | every event, and 98% of events | 110 of 110 records and 110 of 110 records in 100 events, and 26 of 26 in the 24 events of `make test` | `make test` (`class_accept`) |
 | Clean passes without a check failure | every pass | no retry and zero CNT_RETRY and CNT_CHECK_FAIL over noise, tiny and full-scale pulses on baselines of -6,000 to +2,000 LSB and a saturated channel | `make test` (`checks_clean`) |
 | Worst clean frame against the energy and forward linear tolerances | below 1 | 0.060 (forward energy), 0.025 (inverse energy), 0.279 (forward linear) | `make unit-energy` |
-| Amplitude-moving single upsets caught and re-run | 99% | 101 of 119 (84.9%) in 2,000 upsets, measured before the forward linear check and the re-run charge | `make accept` (`upset_campaign`) |
+| Amplitude-moving single upsets caught and re-run | 99% | 77 of 89 (86.5%) in 2,000 upsets with every check built; 101 of 119 (84.9%) before the forward linear check | `make accept` (`upset_campaign`) |
 | Deliberate test bugs caught | all, at most two waived as equivalent | 30 of 30, none waived | `make mutants` |
 | Synthesized size with SRAM macros | none | -C: 650,337 cells, 40,223 flops, 16.8 mm2. -R: 643,393 cells, 38,733 flops, 16.6 mm2 | `make synth` |
 | Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C: -11.301 ns (9,770 failing endpoints). -R: -12.378 ns | `make synth` |
@@ -112,7 +112,7 @@ The size of each unit in -C, from `make synth` (totals include the 40 SRAM macro
 | lh_out | 45,986 | 7,258 | 0 | 0.734 |
 
 The synthesis figures were measured before the five-candidate refinement, the forward linear
-check, the ring error log and the read-deadline rule were added; the placement and timing
+check, the ring error log and the read-deadline rule were added, and the placement and timing
 steps ran on that netlist.
 ### Delay misses
 
@@ -167,13 +167,15 @@ top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
 
 - The -R raw-window selection, payload and trailer are not built, and the lock is not kept
   for a readout. -R records carry no raw windows, and DR5 and DR6 have no test.
-- `upset_campaign` fails its 99% target and is listed in `dv/tests/known_issues.txt`. A single
-  upset in a transform tag, a delay-line pointer, the split's slot register or the inverse
-  split's beat register can stop the pipeline, and later passes are then lost to overruns
-  until a reset, because no watchdog restarts the datapath. An upset of the filter's header
-  state register gives wrong values without a flag on every later pass. Upsets of delay-line
-  data that the energy checks missed are the target of the forward linear check, which was
-  added after the 2,000-upset run and has not been measured at that count.
+- The upset campaign misses its 99% target after two attempts: 77 of 89 amplitude-moving
+  upsets (86.5%) were caught at 2,000 upsets, and `upset_campaign` is listed in
+  `dv/tests/known_issues.txt`. Six single upsets (a tag bit of the first butterfly, the inverse
+  split's written and beat registers, the filter's product valid) stopped the pipeline, and
+  the passes after them were lost to overruns until a reset, because no watchdog restarts the
+  datapath. Three upsets of the filter's coefficient prefetch pointer or words changed the
+  coefficients of both product copies, so no check saw them. Three more (the transform's input
+  register, a twiddle product, a delay line's tag-rebuild counter) moved an amplitude by 0.1
+  to 0.7% past every check. The test plan lists every miss.
 - The check tolerances hold about six standard deviations of the rounding noise, not a worst
   case: both energy checks, the forward linear check and the filter's linear check.
 - Registers not covered by a comparison: the filter's control registers, the channel number
@@ -199,9 +201,7 @@ top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
   and `make pnr` were not run.
 - `make accept` has not been run in full. Of its 10,000 physics events 4,800 were run (with
   three refinement candidates), the classifier was checked on 110 records at the top level,
-  and the 2,000-upset campaign predates the forward linear check. Every unequal delay was a
-  near-tie within the precision of the 18-bit transform and the 17-bit coefficients, except
-  two whose coarse peak was two samples away, which the five-candidate refinement reaches.
+  and only the upset campaign ran at its full count.
 - Physics events are 1,600 samples apart, and the tail of a large slow pulse reaches the next
   window. Design and reference see the same window.
 - The model's record timing leaves out the classifier's inference of about 2,224 cycles. No
