@@ -36,30 +36,6 @@ module lh_of_refine
 
   typedef logic signed [CosValW-1:0] trig_t;
 
-  // A phase is folded onto the quarter-wave table one stage ahead of the lookup.
-  typedef struct packed {
-    logic negate;
-    logic [PhaseW-2:0] index;  // 0 .. 512
-  } fold_t;
-
-  function automatic fold_t fold_cos(input logic [PhaseW-1:0] phase);
-    logic [1:0] quadrant;
-    logic [PhaseW-3:0] offset;
-    fold_t fold;
-    quadrant = phase[PhaseW-1:PhaseW-2];
-    offset = phase[PhaseW-3:0];
-    fold.index = quadrant[0] ? (PhaseW - 1)'(CosQuarter) - (PhaseW - 1)'(offset) :
-        (PhaseW - 1)'(offset);
-    fold.negate = (quadrant == 2'd1) || (quadrant == 2'd2);
-    return fold;
-  endfunction
-
-  function automatic trig_t table_at(input fold_t fold);
-    trig_t value;
-    value = trig_t'(cos_quarter(fold.index));
-    return fold.negate ? -value : value;
-  endfunction
-
   typedef enum logic [2:0] {
     Idle,
     Load,
@@ -169,11 +145,11 @@ module lh_of_refine
   assign rd_addr_o = bin_q[BufAddrW-1:0];
 
   // STAGE 1 READ AND FOLD
-  fold_t cos_fold1_q[NumCand];
-  fold_t sin_fold1_q[NumCand];
+  cos_fold_t cos_fold1_q[NumCand];
+  cos_fold_t sin_fold1_q[NumCand];
   logic twice1_q;
-  fold_t dup_cos_fold1_q[NumNeighbour];
-  fold_t dup_sin_fold1_q[NumNeighbour];
+  cos_fold_t dup_cos_fold1_q[NumNeighbour];
+  cos_fold_t dup_sin_fold1_q[NumNeighbour];
   logic dup_twice1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,13 +169,13 @@ module lh_of_refine
   always_ff @(posedge clk_i) begin
     if (issue) begin
       for (int j = 0; j < NumCand; j++) begin
-        cos_fold1_q[j] <= fold_cos(phase_q[j]);
-        sin_fold1_q[j] <= fold_cos(phase_q[j] - PhaseW'(CosQuarter));
+        cos_fold1_q[j] <= cos_fold(phase_q[j]);
+        sin_fold1_q[j] <= cos_fold(phase_q[j] - PhaseW'(CosQuarter));
       end
       twice1_q <= (bin_q != BinW'(FftN));
       for (int j = 0; j < NumNeighbour; j++) begin
-        dup_cos_fold1_q[j] <= fold_cos(dup_phase_q[j]);
-        dup_sin_fold1_q[j] <= fold_cos(dup_phase_q[j] - PhaseW'(CosQuarter));
+        dup_cos_fold1_q[j] <= cos_fold(dup_phase_q[j]);
+        dup_sin_fold1_q[j] <= cos_fold(dup_phase_q[j] - PhaseW'(CosQuarter));
       end
       dup_twice1_q <= (bin_q != BinW'(FftN));
     end
@@ -221,8 +197,8 @@ module lh_of_refine
     dup_cos_sum = '0;
     dup_sin_sum = '0;
     for (int j = 0; j < NumNeighbour; j++) begin
-      dup_cos_sum += DupTrigW'(table_at(dup_cos_fold1_q[j]));
-      dup_sin_sum += DupTrigW'(table_at(dup_sin_fold1_q[j]));
+      dup_cos_sum += DupTrigW'(cos_folded(dup_cos_fold1_q[j]));
+      dup_sin_sum += DupTrigW'(cos_folded(dup_sin_fold1_q[j]));
     end
   end
 
@@ -244,8 +220,8 @@ module lh_of_refine
       yc_re2_q <= rd_data_i.re;
       yc_im2_q <= rd_data_i.im;
       for (int j = 0; j < NumCand; j++) begin
-        cos2_q[j] <= table_at(cos_fold1_q[j]);
-        sin2_q[j] <= table_at(sin_fold1_q[j]);
+        cos2_q[j] <= cos_folded(cos_fold1_q[j]);
+        sin2_q[j] <= cos_folded(sin_fold1_q[j]);
       end
       twice2_q <= twice1_q;
       dup_re2_q <= rd_data_i.re;

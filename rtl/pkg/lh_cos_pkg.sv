@@ -573,4 +573,24 @@ package lh_cos_pkg;
     endcase
   endfunction
 
+  // A phase folded onto the quarter-wave table, for a lookup one stage later
+  typedef struct packed {
+    logic negate;
+    logic [9:0] index;  // 0 .. 512
+  } cos_fold_t;
+
+  function automatic cos_fold_t cos_fold(input logic [10:0] phase);
+    cos_fold_t fold;
+    fold.index = phase[9] ? 10'(CosQuarter) - 10'(phase[8:0]) : 10'(phase[8:0]);
+    fold.negate = (phase[10:9] == 2'd1) || (phase[10:9] == 2'd2);
+    return fold;
+  endfunction
+
+  // cos(2 pi phase / 2048) from a folded phase
+  function automatic logic signed [17:0] cos_folded(input cos_fold_t fold);
+    logic signed [17:0] value;
+    value = 18'(cos_quarter(fold.index));
+    return fold.negate ? -value : value;
+  endfunction
+
 endpackage

@@ -50,29 +50,6 @@ module lh_fft_energy_lin
   localparam phase_t OddPoint[NumOdd] = '{11'd1, 11'd51, 11'd507};
   localparam phase_t Point[NumPoints] = '{11'd0, 11'd1, 11'd51, 11'd507};
 
-  typedef struct packed {
-    logic negate;
-    logic [PhaseW-2:0] index;  // 0 .. 512
-  } fold_t;
-
-  function automatic fold_t fold_cos(input phase_t phase);
-    logic [1:0] quadrant;
-    logic [PhaseW-3:0] offset;
-    fold_t fold;
-    quadrant = phase[PhaseW-1:PhaseW-2];
-    offset = phase[PhaseW-3:0];
-    fold.index = quadrant[0] ? (PhaseW - 1)'(CosQuarter) - (PhaseW - 1)'(offset) :
-        (PhaseW - 1)'(offset);
-    fold.negate = (quadrant == 2'd1) || (quadrant == 2'd2);
-    return fold;
-  endfunction
-
-  function automatic trig_t table_at(input fold_t fold);
-    trig_t value;
-    value = trig_t'(cos_quarter(fold.index));
-    return fold.negate ? -value : value;
-  endfunction
-
   function automatic logic [AbsW-1:0] magnitude(input logic signed [XW-1:0] value);
     return value[XW-1] ? AbsW'(-$signed({value[XW-1], value})) : AbsW'(value);
   endfunction
@@ -199,8 +176,8 @@ module lh_fft_energy_lin
   logic edge2_q;
   logic im_bad2_q;
   logic [AbsW:0] abs2_q;
-  fold_t cos_fold2_q[NumOdd];
-  fold_t sin_fold2_q[NumOdd];
+  cos_fold_t cos_fold2_q[NumOdd];
+  cos_fold_t sin_fold2_q[NumOdd];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,8 +206,8 @@ module lh_fft_energy_lin
         im_bad2_q <= im_bad1_q;
         abs2_q    <= abs1_q;
         for (int j = 0; j < NumOdd; j++) begin
-          cos_fold2_q[j] <= fold_cos(phase1_q[j]);
-          sin_fold2_q[j] <= fold_cos(phase1_q[j] - PhaseW'(CosQuarter));
+          cos_fold2_q[j] <= cos_fold(phase1_q[j]);
+          sin_fold2_q[j] <= cos_fold(phase1_q[j] - PhaseW'(CosQuarter));
         end
       end
     end
@@ -275,8 +252,8 @@ module lh_fft_energy_lin
         im_bad3_q <= im_bad2_q;
         abs3_q    <= abs2_q;
         for (int j = 0; j < NumOdd; j++) begin
-          cos3_q[j] <= table_at(cos_fold2_q[j]);
-          sin3_q[j] <= table_at(sin_fold2_q[j]);
+          cos3_q[j] <= cos_folded(cos_fold2_q[j]);
+          sin3_q[j] <= cos_folded(sin_fold2_q[j]);
         end
       end
     end
