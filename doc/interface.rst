@@ -80,8 +80,9 @@ Both variants have the same ports. Every input is sampled on the rising edge of 
    * - ``pready_o``
      - out
      - 1
-     - High in every cycle outside reset, except while a CS_WDATA_HI write waits for room in the
-       store's write buffer.
+     - Low in the first cycle of every access phase and high in the second, so every access
+       has one wait state. A CS_WDATA_HI write also waits while the store's write buffer is
+       full. Low outside access phases.
    * - ``pslverr_o``
      - out
      - 1
@@ -120,8 +121,10 @@ after ``rst_ni`` rises. We call that edge the end of reset. In the cycles betwee
 * ADC beats are ignored and not counted.
 
 A reset discards a record that is partly sent, so the sink sees that packet end without
-``m_axis_tlast_o``. The first cycle after the end of reset is an ordinary cycle: an ADC beat is accepted, and an
-APB access phase in that cycle completes with ``pready_o`` high. Reset restores every register
+``m_axis_tlast_o``. The first cycle after the end of reset is an ordinary cycle: an ADC beat is
+accepted, and an APB access phase that starts in that cycle completes after its one wait
+state. An access phase already in progress at the end of reset also completes, one cycle
+after the end of reset at the earliest. Reset restores every register
 to its reset value, discards every event in flight, and restarts sequence numbers and the
 sample index at zero. RAM contents are left in place. After reset every coefficient set is
 invalid until the scrubber's first walk has verified its stored CRC, or until a commit of that
@@ -250,6 +253,26 @@ yet issued (``FIRST_PASS`` for an event's first pass, ``PASS`` for the others) a
 re-runs in progress (see Passes). When the pipeline keeps its worst-case times this never
 changes ``B``. When the output is backpressured and the passes stall, it pushes the prediction
 later, so arrivals are refused only when their deadline is really at risk.
+
+In -R every admitted event is also charged its raw readout, because its selection is not
+known at arrival. The readout uses only the ring port and the output, so it runs behind the
+next event's passes and is kept in a second busy-until register ``R``, which is not added to
+``B``:
+
+.. code-block:: text
+
+   rstart  = max(finish + RETRY, R)
+   rend    = rstart + RAW
+   admit   = (finish + RETRY < T + 3584) and (rend < T + 3584) and (the queue has a free entry)
+   if admit: B = finish, R = rend
+
+with ``RAW = 100`` sample periods, the design's worst case for the 12,343 words of a record
+with raw windows on a sink that is always ready, passes running alongside. In every period,
+before any arrival of that period is judged, ``R`` is raised to ``now + RAW * N`` if that is
+later, where ``N`` is the number of admitted events whose record has not been sent in full
+(those in the queue and the one in the record formatter). A record waiting on a stalled sink
+thus pushes ``R`` later, and a slow sink alone refuses nothing while the deadlines hold. In
+-C ``R`` does not exist.
 
 The queue has 16 entries. An admitted event takes one from arrival until its record is handed
 to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
@@ -613,12 +636,48 @@ Overflow record
 Raw windows (-R)
 ~~~~~~~~~~~~~~~~
 
-In -R an event that passes the programmable selection carries EVENT_FLAGS bit 1 and, after
-word 52, the raw windows of channels 0 to 11 in order, 1,024 words each. Word ``i`` of a
-channel holds sample ``T - 512 + 2i`` in bits 15:0 and sample ``T - 511 + 2i`` in bits 31:16,
-each sign-extended. A trailer word follows with bit ``c`` set if the raw window of channel ``c``
-was overwritten before it was read out, then the CRC. LEN is then 12,343. The selection and the
-raw payload are not built yet.
+In -R an event record that passes the selection carries EVENT_FLAGS bit 1 and, after word 52,
+the raw windows of channels 0 to 11 in order, 1,024 words each, whether or not the channel was
+enabled. Word ``i`` of channel ``c`` (record word ``53 + 1024 c + i``) holds sample
+``T - 512 + 2i`` in bits 15:0 and sample ``T - 511 + 2i`` in bits 31:16, each the 14-bit
+sample as the ring holds it, sign-extended. A single error in a ring word is corrected on the
+way and counted in CNT_RING_COR. The trailer word (word 12,341) and the CRC (word 12,342)
+follow, and LEN is 12,343.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Trailer bits
+     - Set when
+   * - 11:0
+     - bit ``c``: the window of channel ``c`` was overwritten before its readout ended (raw
+       overrun)
+   * - 27:16
+     - bit ``16 + c``: a ring word of channel ``c``'s readout had a double error. The two raw
+       words of that ring word are not defined, and the read is counted in CNT_RING_UNC and logged
+       with READER 0
+
+The selection is taken when the record reaches the record formatter, from RAW_SEL,
+RAW_AMP_MIN and RAW_CHI2_MAX as they are in that cycle and from the record's own fields. A
+channel ``c`` qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
+7 are clear, AMP >= RAW_AMP_MIN (signed) and CHI2 <= RAW_CHI2_MAX (unsigned). The record is
+selected when RAW_SEL.ENABLE is 1, the number of qualifying channels is at least
+RAW_SEL.MIN_CH, and RAW_SEL.NO_PILEUP is 0 or the event is not flagged pile-up. MIN_CH 0
+selects every event record, and MIN_CH above 12 selects none. Overflow records are never
+selected.
+
+The readout of a selected record reads ring words ``((T - 512) / 4 + j) mod 1024`` for ``j = 0 .. 511``
+of channels 0 to 11 in order, through the ring port at the lowest priority, after the
+writer, the pass readers and the scrub. It reads ahead of the output by at most 16 ring
+words: the word that holds record words ``w`` and ``w + 1`` is read after the record reaches
+the formatter, after record word ``w - 32`` has been accepted by the sink, and before record
+word ``w`` is sent. The readout keeps its own lock on its window until it ends. Channel ``c``
+gets raw overrun when a read of its readout happens in or after period ``T + 3587``, the period
+in which the writer rewrites the window's first word, and its raw words are then not defined.
+A channel without raw overrun carries exactly the samples of its window. A sink that stalls a
+selected record long enough loses the later channels' windows this way, while the readout
+continues and the record keeps its length and CRC.
 
 Output rules
 ~~~~~~~~~~~~
@@ -631,8 +690,9 @@ full, and the admission prediction grows as described under Admission.
 Register map
 ------------
 
-Registers are 32 bits, accessed at word addresses. A write needs ``pstrb_i`` all ones and
-takes effect in the cycle after its access phase. Every
+Registers are 32 bits, accessed at word addresses. Every access has one wait state (see
+``pready_o``). A read returns the register as it was in the first cycle of its access phase.
+A write needs ``pstrb_i`` all ones and takes effect in the cycle after its access phase. Every
 access to an unmapped address, a write to a read-only register, a write with partial strobes,
 and a coefficient-store command that is not legal in the current state completes with
 ``pslverr_o`` high and changes nothing. Configuration registers are triple-voted. Reserved bits
@@ -703,6 +763,28 @@ read as zero.
      - 0
      - Cycles from the first window read to the last channel result of the last finished event
        that ran a pass
+   * - 0x02C
+     - CLASS_CTRL
+     - RW
+     - 1
+     - 0: ENABLE. While 0 the classifier takes no hold and every event record carries CLASS 15.
+       -C only, unmapped in -R
+   * - 0x030
+     - RAW_SEL
+     - RW
+     - 0x0FFF0000
+     - 0: ENABLE. 1: NO_PILEUP. 11:8: MIN_CH. 27:16: CH_MASK. Raw window selection, -R only,
+       unmapped in -C
+   * - 0x034
+     - RAW_AMP_MIN
+     - RW
+     - 0
+     - Signed AMP a qualifying channel must reach. -R only
+   * - 0x038
+     - RAW_CHI2_MAX
+     - RW
+     - 0xFFFFFFFF
+     - CHI2 a qualifying channel must not exceed. -R only
    * - 0x040 + 4c
      - THRESH[c]
      - RW
@@ -737,7 +819,8 @@ read as zero.
      - CNT_TMR
      - RO
      - 0
-     - Cycles with a triple-voted copy mismatch
+     - Cycles in which any triple-voted value has a copy that differs from the others: the
+       configuration registers, the scheduler's state and the store's set state
    * - 0x210
      - CNT_RING_COR
      - RO
@@ -828,7 +911,8 @@ read as zero.
      - RING_ERRLOG_DATA
      - RO
      - 0
-     - 31: entry present. 29:28: READER (1 window, 2 baseline, 3 scrub). 19:16: CHANNEL.
+     - 31: entry present. 29:28: READER (0 raw readout, 1 window, 2 baseline, 3 scrub).
+       19:16: CHANNEL.
        9:0: WORD. A read removes the entry it returns
    * - 0x34C
      - RING_ERRLOG_STATUS
@@ -841,7 +925,7 @@ write-back counts twice. CNT_CS_UNC counts reads of uncorrectable words, includi
 that reads one. A read of a write-only register returns zero without an error. A clear of an
 IRQ_STATUS bit in the same cycle as a new cause of that bit leaves it set. IRQ_STATUS bit 0 is
 set by event records only. CS_STATUS[7:4] keeps the last loading set when none is loading.
-The -R selection registers and the classifier controls are added with the units that use them.
+CLASS_CTRL and the RAW registers are voted like the other configuration registers.
 
 The store keeps an error log of eight entries. Every store read that corrects a word adds an
 entry of kind 1 and every read of an uncorrectable word one of kind 2, whichever requester
@@ -856,11 +940,12 @@ read verdict while an earlier CRC entry still waits. LOST saturates at 65,535.
 
 The rings keep a second log of eight entries, for double errors. Every ring read that finds a
 double error adds an entry with its channel, its word address (``(s >> 2) mod 1024``) and the
-reader that issued it: the window read of a pass, the baseline pre-read of a pass, or the scrub.
+reader that issued it: the window read of a pass, the baseline pre-read of a pass, the scrub,
+or the raw readout of -R.
 A baseline word is read by both readers of a pass and so adds two entries, and a re-run adds its
 own. The scrub adds an entry at every visit that finds the word still bad, as CNT_RING_UNC
 counts it, until the writer replaces the word. An entry is added at the end of the third cycle
-after the grant of its read and is readable from the fourth. The entries of one cycle are added in the order window, baseline, scrub. An entry that
+after the grant of its read and is readable from the fourth. The entries of one cycle are added in the order window, baseline, scrub, raw readout. An entry that
 finds eight entries held, counted before a read of RING_ERRLOG_DATA in the same cycle, is lost
 and counted in LOST, and the entries after it in that cycle are lost too. LOST saturates at
 65,535. A read of RING_ERRLOG_DATA returns the oldest entry and removes it. A reset empties the
@@ -937,7 +1022,8 @@ In -C every event record is classified by a 48-32-16-4 network with INT8 weights
 accumulators. The classifier takes event descriptors from the scheduler in sequence order and
 passes overflow records through unchanged. For an event it takes the classifier set (set 12)
 with a test-and-hold, as a pass does with a channel set, and keeps it until the class is
-known. If the hold fails, CLASS is 15 and no inference runs. If the set is degraded when the
+known. If the hold fails, CLASS is 15 and no inference runs. While CLASS_CTRL.ENABLE is 0 no
+hold is taken and CLASS is 15, and the value is taken when the classifier takes the event. If the set is degraded when the
 hold is taken, CLASS is 15, no inference runs and the hold is released. CLASS is also 15 if a
 read of the set during the inference returns an uncorrectable word or the set is marked
 degraded before the class is known. The inference reads words 0 to 452 of the set from the
@@ -1036,7 +1122,8 @@ Where two requests meet on one resource the outcome is fixed as follows.
        waits for its release.
    * - Ring port
      - The ring write of a channel has priority. A baseline or window read that meets it waits
-       one cycle; the window stream absorbs this without a gap.
+       one cycle; the window stream absorbs this without a gap. The raw readout of -R comes
+       last, after the scrub.
    * - Ring scrub write-back
      - Cancelled if the writer wrote the word since the scrub read it. A window read of the
        word before the write-back decodes the stored word and corrects it itself.
@@ -1099,7 +1186,10 @@ Errors
      - channel flag overrun
    * - raw window overwritten during a stalled -R readout
      - readout continues
-     - trailer bit
+     - trailer raw overrun bit
+   * - ring double error in a raw readout word
+     - counted, logged in the ring error log, readout continues
+     - trailer raw uncorrectable bit
    * - saturated sample in a window word
      - processed
      - channel flag saturated

@@ -24,8 +24,12 @@ module lh_class
     input  logic                         hold_done_i,
     input  logic                         hold_ok_i,
     output logic                         release_o,
-    input  logic                         degraded_i
+    input  logic                         degraded_i,
+    input  logic                         enable_i
 );
+
+  logic unused_enable;
+  assign unused_enable = enable_i;
 
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);

@@ -44,8 +44,11 @@ module lh_cstore
     output lh_cs_log_t                     log_o,
     input  logic                           log_pop_i,
     output logic          [ CsLogCntW-1:0] log_count_o,
-    output logic          [CsLogLostW-1:0] log_lost_o
+    output logic          [CsLogLostW-1:0] log_lost_o,
+    output logic                           tmr_err_o
 );
+
+  assign tmr_err_o = 1'b0;
 
   localparam int unsigned WrBufDepth = 4;
   localparam int unsigned WrBufCountW = $clog2(WrBufDepth + 1);

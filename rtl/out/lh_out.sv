@@ -59,8 +59,28 @@ module lh_out
     input  logic          [ RingLogCntW-1:0] ring_log_count_i,
     input  logic          [RingLogLostW-1:0] ring_log_lost_i,
     input  logic                             retry_i,
-    input  logic                             check_fail_i
+    input  logic                             check_fail_i,
+    input  logic                             sched_tmr_i,
+    input  logic                             cs_tmr_i,
+    output logic                             cls_enable_o,
+    output logic                             fmt_busy_o,
+    output logic                             raw_req_valid_o,
+    input  logic                             raw_req_ready_i,
+    output logic          [       SidxW-1:0] raw_req_t_o,
+    input  logic                             raw_valid_i,
+    output logic                             raw_ready_o,
+    input  lh_raw_beat_t                     raw_i,
+    input  lh_raw_trailer_t                  raw_trailer_i
 );
+
+  // RAW READOUT
+  assign cls_enable_o = 1'b1;
+  assign fmt_busy_o = 1'b0;
+  assign raw_req_valid_o = 1'b0;
+  assign raw_req_t_o = '0;
+  assign raw_ready_o = 1'b0;
+  logic unused_raw;
+  assign unused_raw = ^{sched_tmr_i, cs_tmr_i, raw_req_ready_i, raw_valid_i, raw_i, raw_trailer_i};
 
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoW = 34;  // overflow kind, last, data

@@ -47,6 +47,8 @@ package lh_pkg;
   localparam int unsigned FirstPassPeriods = 60;  // charge of an event's first pass
   localparam int unsigned PassPeriods = 20;  // charge of each further pass
   localparam int unsigned RetryPeriods = 120;  // charge of a re-run, FIRST_PASS + 3 * PASS
+  localparam int unsigned RawPeriods = 100;  // charge of a raw readout in -R
+  localparam int unsigned RawOverwriteLag = 3587;  // period in which a window word is first rewritten
 
   // TRANSFORM
   localparam int unsigned FftN = 1024;
@@ -150,6 +152,7 @@ package lh_pkg;
   localparam int unsigned RecEventWords = RecHdrWords + NumCh * RecChWords + 1;  // 54
   localparam int unsigned RecOverflowWords = 7;
   localparam int unsigned RawWordsPerCh = 1024;
+  localparam int unsigned RecRawWords = RecEventWords + NumCh * RawWordsPerCh + 1;  // 12,343
 
   // INTERFACE TYPES
 
@@ -196,6 +199,17 @@ package lh_pkg;
     logic signed [DiffW-1:0] x_even;
     logic signed [DiffW-1:0] x_odd;
   } lh_win_beat_t;
+
+  // lh_ring to lh_out, raw readout of a selected record in -R
+  typedef struct packed {
+    logic last;  // last word of channel 11
+    logic [31:0] data;  // two samples, each sign-extended to 16 bits
+  } lh_raw_beat_t;
+
+  typedef struct packed {
+    logic [NumCh-1:0] unc;  // a ring word of the channel's readout had a double error
+    logic [NumCh-1:0] ovr;  // the channel's window was overwritten before it was read
+  } lh_raw_trailer_t;
 
   // lh_fft to lh_of, split output in pair order
   typedef struct packed {
@@ -287,6 +301,16 @@ package lh_pkg;
     logic [DelayW11-1:0] delay_max;
   } lh_cfg_t;
 
+  // raw window selection in -R
+  typedef struct packed {
+    logic enable;
+    logic no_pileup;
+    logic [3:0] min_ch;
+    logic [NumCh-1:0] ch_mask;
+    logic signed [AmpW-1:0] amp_min;
+    logic [Chi2W-1:0] chi2_max;
+  } lh_raw_sel_t;
+
   // REGISTER MAP
   localparam int unsigned ApbAddrW = 12;
 
@@ -301,6 +325,10 @@ package lh_pkg;
   localparam logic [ApbAddrW-1:0] RegIrqMask = 12'h020;
   localparam logic [ApbAddrW-1:0] RegSeqNext = 12'h024;
   localparam logic [ApbAddrW-1:0] RegEventCycles = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegClassCtrl = 12'h02C;  // -C only
+  localparam logic [ApbAddrW-1:0] RegRawSel = 12'h030;  // -R only
+  localparam logic [ApbAddrW-1:0] RegRawAmpMin = 12'h034;  // -R only
+  localparam logic [ApbAddrW-1:0] RegRawChi2Max = 12'h038;  // -R only
   localparam logic [ApbAddrW-1:0] RegThreshBase = 12'h040;
   localparam logic [ApbAddrW-1:0] RegHoldoffBase = 12'h080;
   localparam logic [ApbAddrW-1:0] RegFirTapBase = 12'h100;
@@ -383,6 +411,7 @@ package lh_pkg;
   localparam int unsigned RingLogLostW = 16;
 
   typedef enum logic [1:0] {
+    RingLogRaw      = 2'd0,
     RingLogWindow   = 2'd1,
     RingLogBaseline = 2'd2,
     RingLogScrub    = 2'd3

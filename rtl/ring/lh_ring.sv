@@ -28,8 +28,23 @@ module lh_ring
     output lh_ring_log_t                     log_o,
     input  logic                             log_pop_i,
     output logic          [ RingLogCntW-1:0] log_count_o,
-    output logic          [RingLogLostW-1:0] log_lost_o
+    output logic          [RingLogLostW-1:0] log_lost_o,
+    input  logic                             raw_req_valid_i,
+    output logic                             raw_req_ready_o,
+    input  logic          [       SidxW-1:0] raw_req_t_i,
+    output logic                             raw_valid_o,
+    input  logic                             raw_ready_i,
+    output lh_raw_beat_t                     raw_o,
+    output lh_raw_trailer_t                  raw_trailer_o
 );
+
+  // RAW READOUT
+  assign raw_req_ready_o = 1'b0;
+  assign raw_valid_o = 1'b0;
+  assign raw_o = '0;
+  assign raw_trailer_o = '0;
+  logic unused_raw;
+  assign unused_raw = ^{raw_req_valid_i, raw_req_t_i, raw_ready_i};
 
   localparam int unsigned NumReaders = 3;
   localparam int unsigned ReaderWin = 0;  // port priority after the writer

@@ -3,7 +3,9 @@
 
 module lh_sched
   import lh_pkg::*;
-(
+#(
+    parameter lh_variant_e Variant = VariantC
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic          [  SidxW-1:0] now_i,
@@ -38,8 +40,15 @@ module lh_sched
     output lh_ch_result_t               rec_ch_o      [NumCh],
     output logic          [   SeqW-1:0] seq_next_o,
     output logic                        queue_empty_o,
-    output logic          [       31:0] event_cycles_o
+    output logic          [       31:0] event_cycles_o,
+    input  logic                        fmt_busy_i,
+    output logic                        tmr_err_o
 );
+
+  // VOTED COPIES
+  assign tmr_err_o = 1'b0;
+  logic unused_fmt;
+  assign unused_fmt = fmt_busy_i ^ (Variant == VariantR);
 
   localparam int unsigned ChargeW = 9;  // FirstPassPeriods + 11 * PassPeriods
   localparam int unsigned WorkW = 16;  // charges of 16 queued events

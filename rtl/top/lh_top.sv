@@ -68,6 +68,17 @@ module lh_top
   logic [RingLogLostW-1:0] ring_log_lost;
   logic sched_retry;
   logic sched_check_fail;
+  logic sched_tmr_err;
+
+  // RAW READOUT (-R)
+  logic raw_req_valid;
+  logic raw_req_ready;
+  logic [SidxW-1:0] raw_req_t;
+  logic raw_valid;
+  logic raw_ready;
+  lh_raw_beat_t raw;
+  lh_raw_trailer_t raw_trailer;
+  logic fmt_busy;
 
   // TRANSFORM AND FILTER
   logic win_valid;
@@ -114,6 +125,7 @@ module lh_top
   logic cs_log_pop;
   logic [CsLogCntW-1:0] cs_log_count;
   logic [CsLogLostW-1:0] cs_log_lost;
+  logic cs_tmr_err;
 
   // classifier port of the store
   logic cls_req;
@@ -126,6 +138,7 @@ module lh_top
   logic cls_hold_done;
   logic cls_hold_ok;
   logic cls_release;
+  logic cls_enable;
 
   // RECORDS
   logic rec_valid;
@@ -195,10 +208,19 @@ module lh_top
       .log_o(ring_log),
       .log_pop_i(ring_log_pop),
       .log_count_o(ring_log_count),
-      .log_lost_o(ring_log_lost)
+      .log_lost_o(ring_log_lost),
+      .raw_req_valid_i(raw_req_valid),
+      .raw_req_ready_o(raw_req_ready),
+      .raw_req_t_i(raw_req_t),
+      .raw_valid_o(raw_valid),
+      .raw_ready_i(raw_ready),
+      .raw_o(raw),
+      .raw_trailer_o(raw_trailer)
   );
 
-  lh_sched u_sched (
+  lh_sched #(
+      .Variant(Variant)
+  ) u_sched (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .now_i(now),
@@ -233,7 +255,9 @@ module lh_top
       .rec_ch_o(rec_ch),
       .seq_next_o(seq_next),
       .queue_empty_o(queue_empty),
-      .event_cycles_o(event_cycles)
+      .event_cycles_o(event_cycles),
+      .fmt_busy_i(fmt_busy),
+      .tmr_err_o(sched_tmr_err)
   );
 
   lh_fft u_fft (
@@ -322,7 +346,8 @@ module lh_top
       .log_o(cs_log),
       .log_pop_i(cs_log_pop),
       .log_count_o(cs_log_count),
-      .log_lost_o(cs_log_lost)
+      .log_lost_o(cs_log_lost),
+      .tmr_err_o(cs_tmr_err)
   );
 
   // CLASSIFIER
@@ -348,7 +373,8 @@ module lh_top
         .hold_done_i(cls_hold_done),
         .hold_ok_i(cls_hold_ok),
         .release_o(cls_release),
-        .degraded_i(cs_status.degraded[ClassSet])
+        .degraded_i(cs_status.degraded[ClassSet]),
+        .enable_i(cls_enable)
     );
   end else begin : g_no_class
     assign out_valid = rec_valid;
@@ -360,7 +386,8 @@ module lh_top
     assign cls_hold_req = 1'b0;
     assign cls_release = 1'b0;
     logic unused_cls;
-    assign unused_cls = ^{cls_gnt, cls_valid, cls_data, cls_err, cls_hold_done, cls_hold_ok};
+    assign unused_cls = ^{cls_gnt, cls_valid, cls_data, cls_err, cls_hold_done, cls_hold_ok,
+                          cls_enable};
   end
 
   lh_out #(
@@ -419,7 +446,18 @@ module lh_top
       .ring_log_count_i(ring_log_count),
       .ring_log_lost_i(ring_log_lost),
       .retry_i(sched_retry),
-      .check_fail_i(sched_check_fail)
+      .check_fail_i(sched_check_fail),
+      .sched_tmr_i(sched_tmr_err),
+      .cs_tmr_i(cs_tmr_err),
+      .cls_enable_o(cls_enable),
+      .fmt_busy_o(fmt_busy),
+      .raw_req_valid_o(raw_req_valid),
+      .raw_req_ready_i(raw_req_ready),
+      .raw_req_t_o(raw_req_t),
+      .raw_valid_i(raw_valid),
+      .raw_ready_o(raw_ready),
+      .raw_i(raw),
+      .raw_trailer_i(raw_trailer)
   );
 
 endmodule
