@@ -4,22 +4,46 @@ Ring buffers
 ``lh_ring`` keeps 4,096 samples of every channel and reads them back for the passes. Each
 channel has its own ``lh_ring_bank``, one ``lh_ram_1p`` of 1,024 words of 64 bits. The packer
 ``lh_ring_pack`` writes the banks, ``lh_ring_pre`` reads the baseline words of a pass, and
-``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background, and
-``lh_ring_log`` keeps the double errors that the three readers find.
+``lh_ring_win`` streams its window. ``lh_ring_scrub`` checks every ring in the background. In
+-R the raw readout, a fourth reader inside ``lh_ring`` itself, sends the windows of a selected
+record to ``lh_out``. ``lh_ring_log`` keeps the double errors that the readers find.
 ``lh_ring_enc`` and ``lh_ring_dec`` build and check the code, whose construction is in ``lh_ring_code_pkg``.
 
 Writes
 ------
 
 The packer holds lanes 0 to 2 and a saturation bit per channel. A beat of sample ``s`` loads
-lane ``s mod 4``. The lane-3 beat goes straight into the word, which is encoded and written to
-word ``(s >> 2) mod 1024`` in the cycle of ``smp_valid_i``, ahead of any read. The saturation bit
-restarts on lane 0 and clears after the write. A missing lane keeps its old value, but a missing
-lane 3 means the word is not written at all.
+lane ``s mod 4``. The lane-3 beat goes straight into the word, which is encoded and wins the
+port of word ``(s >> 2) mod 1024`` in the cycle of ``smp_valid_i``, ahead of any read. The RAM
+writes it in the next cycle (see Macro port). The saturation bit restarts on lane 0 and clears
+after the write. A missing lane keeps its old value, but a missing lane 3 means the word is not
+written at all.
 
 ``overrun_o`` is high in the cycle after a write when, in the write cycle, ``lock_valid_i`` was
 high and ``s - lock_sidx_i`` (mod 2^32, signed) was at least 4,096, with ``s`` the sample index
 of the lane-3 beat.
+
+Macro port
+----------
+
+Every input of a ring macro comes from a flop. Each bank registers its request, write enable
+and address after its arbitration, and one write data register, loaded with the encoded word
+or the scrub's corrected word, drives the data inputs of all twelve macros. Arbitration stays
+combinational, so a requester sees its grant in the cycle of its request. The RAM acts on the
+winner one cycle later and returns read data two cycles after the grant.
+
+Without these registers the paths into the macros missed 64 MHz by about 7 ns. The worst ran
+from the sample register in ``lh_front`` through the packer's lane selection and the encoder to
+the data inputs of twelve macros spread over the die, and the address and write enable muxes
+between the writer, the readers and the scrub missed too. The long wires to the macros now
+start at flops, and the logic in front of them ends at flops inside the ring.
+
+The write and every read reach the RAM one cycle after their grants, so the order of accesses
+on a port is the order of the grants. The scrub's cancel compare and the lock check look at the
+writer in its grant cycle. The interface specification states the two visible results: a word
+is written in the second cycle after its lane-3 beat, and a log entry is added at the end of
+the fourth cycle after its grant. A reset in the cycle after a grant drops that access, since
+the bank's request flop is reset with the rest.
 
 Code
 ----
@@ -56,20 +80,20 @@ that a command arrives in periods ``T + 1536`` to ``T + 3583``, while its window
 intact.
 
 The window reader issues the 512 reads from the same word, modulo 1,024, as long as its 8-word
-prefetch FIFO has room for every read in flight. Read, decode and baseline subtraction are
-three registered stages. A frame is offered once two of its words are buffered, and each word
-gives two beats (lanes 0 and 1, then 2 and 3). ``stat_valid_o`` pulses in the cycle after the
-last beat of the frame. The baseline words are the first 128 window words, so ``uncorr`` is
-taken from the window read alone.
+prefetch FIFO has room for every read in flight. The read takes two registered stages, then
+decode and baseline subtraction one each. A frame is offered once two of its words are
+buffered, and each word gives two beats (lanes 0 and 1, then 2 and 3). ``stat_valid_o`` pulses
+in the cycle after the last beat of the frame. The baseline words are the first 128 window
+words, so ``uncorr`` is taken from the window read alone.
 
 Each bank grants one access per cycle in this order: the write, the window reader, the
-pre-reader, the scrub read or write-back. A write holds a window read for one cycle, at most
-once in four sample periods, while the stream needs a word every second cycle, so an offered
-frame never stalls. The pre-read of the next pass overlaps the stream, on the same channel in
-the cycles the window reader leaves free.
+pre-reader, the scrub read, the scrub write-back, the raw readout. A write holds a window read
+for one cycle, at most once in four sample periods, while the stream needs a word every second
+cycle, so an offered frame never stalls. The pre-read of the next pass overlaps the stream, on
+the same channel in the cycles the window reader leaves free.
 
-Reset clears the packer, both readers, the scrubber with its spans, the FIFO, the pulse
-counters and the error log, and leaves the RAMs.
+Reset clears the packer, the readers, the scrubber with its spans, the FIFOs, the bank request
+flops, the pulse counters and the error log, and leaves the RAMs.
 
 Baseline check
 --------------
@@ -91,6 +115,60 @@ the last beat. The code word registers need no copy, because a flipped bit there
 by the decoder like a RAM error. A Yosys ``synth -flatten`` of the two readers alone keeps all
 753 flops the copies add, 79 in the pre-reader and 674 in the window reader.
 
+Raw readout
+-----------
+
+In -R ``lh_out`` asks for the raw windows of a selected record with one request that carries
+``T``. The reader takes it when idle and sends 12,288 beats, channels 0 to 11 in order, 1,024
+beats each. Beat ``i`` of a channel holds samples ``T - 512 + 2i`` (bits 15:0) and
+``T - 511 + 2i`` (bits 31:16), sign-extended, so a ring word gives two beats. The trailer is
+valid with the beat that has ``last`` set and stays until the next request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Use
+   * - ``raw_req_valid_i``, ``raw_req_ready_o``, ``raw_req_t_i``
+     - in, out, in
+     - Request of one readout. Ready is registered and low in the cycle after a reset ends.
+   * - ``raw_valid_o``, ``raw_ready_i``
+     - out, in
+     - Beat handshake
+   * - ``raw_o`` (``lh_raw_beat_t``)
+     - out
+     - Two samples, and ``last`` on the final beat of channel 11
+   * - ``raw_trailer_o`` (``lh_raw_trailer_t``)
+     - out
+     - ``ovr`` and ``unc`` per channel
+
+The reader reads the words ``(T - 512) / 4 + j`` (mod 1,024) of every channel in record order
+as the last requester of the bank, after the scrub write-back, so it never holds the writer, a
+pass or the scrub. A credit counts every word read and not yet sent in full, reads in flight
+included, and a read is issued only while the credit is below 16. A word leaves the credit
+when its second beat is accepted, so the word holding beats ``2k`` and ``2k + 1`` is read only
+once beat ``2k - 31`` has been accepted, one beat inside the rule of the interface
+specification. A word is decoded three cycles after its grant, as in the window reader, and
+waits in a 16-word flop FIFO (``lh_fifo``, 57 bits wide) for the output. Single errors are
+corrected on the way and pulse ``cor_o``.
+
+Two trailer bits are kept per channel and cleared by the next request:
+
+* ``ovr[c]`` is set by any read of channel ``c`` granted while ``now_i - (T + 3587)`` is
+  non-negative as a signed 32-bit number, that is in or after period ``T + 3587``. A read
+  granted earlier reaches the RAM before the first rewrite of the window, because the read and
+  the write both reach it one cycle after their grants.
+* ``unc[c]`` is set by any word of channel ``c`` that decodes as a double error. The read
+  pulses ``unc_o`` and logs reader 0 with its channel and word, as the other readers do.
+
+At one beat per cycle the reader needs every other cycle of the bank it reads. A window
+stream on the same channel takes the other half, so the writer, the scrub and a baseline
+pre-read of that channel then cost the readout cycles, and the 16 words ahead absorb only
+short holds. Reset drops a readout in progress with everything in flight. In -C the reader is
+not built (``Variant`` parameter), and its request is never ready.
+
 Scrub
 -----
 
@@ -100,13 +178,14 @@ by default). Positions run in address order with the channel counting fastest, s
 shorter than the 8.2 ms in which the writer rewrites a ring. With the ports mostly idle, every
 word is then checked at least once while it can still reach a window.
 
-A visit reads its word as the lowest-priority reader of the bank and checks it two cycles
-later. A single error is written back as the corrected code word, requested three cycles after
-the read. The write-back also has the lowest priority and waits for a cycle in which no bank is
-written, because the writer and the scrub share one write data bus. Every write-back pulses
+A visit reads its word after the pass readers of the bank and checks it three cycles later. A
+single error is written back as the corrected code word, requested four cycles after the read.
+The write-back also comes after the pass readers, ahead of the raw readout, and waits for a
+cycle in which no bank is written, because the writer and the scrub share one write data
+register. Every write-back pulses
 ``cor_o``. A double error pulses ``unc_o`` and is left for the window read to flag, so it is
 counted again at every walk until the writer replaces it. The scrub never delays the writer or
-a reader. A visit that waits for its port only pushes the next visit back.
+a pass reader. A visit that waits for its port only pushes the next visit back.
 
 The writer can rewrite the word between the scrub read and the write-back. The scrubber
 compares every ring write with the word it holds and drops the write-back on a match, so the
@@ -128,10 +207,11 @@ Error log
 ---------
 
 Each reader registers the channel and word of a double error beside its ``unc_o`` pulse, so
-the reports of the window reader, the pre-reader and the scrub reach ``lh_ring_log`` three
-cycles after the grants of their reads, all in the same cycle when the grants were. The log is
-eight entries of reader, channel and word (``lh_ring_log_t``) with one write per reader. In a
-cycle it writes the reports in reader order (window, baseline, scrub) from its write pointer as
+the reports of the window reader, the pre-reader, the scrub and the raw readout reach
+``lh_ring_log`` four cycles after the grants of their reads, all in the same cycle when the
+grants were. The log is eight entries of reader, channel and word (``lh_ring_log_t``) with one
+write per reader. In a cycle it writes the reports in reader order (window, baseline, scrub,
+raw readout) from its write pointer as
 far as the entries held before that cycle's pop leave room, and counts the rest in
 ``log_lost_o``, which saturates at 65,535. ``log_o`` shows the oldest entry and ``log_pop_i``
 removes it.
@@ -151,10 +231,11 @@ Results
 -------
 
 ``make unit-ring`` runs 128,000 cycles with sample periods of 13 to 20 cycles, so writes meet
-reads far more often than at 128 cycles. The testbench sets the scrub interval to 5 cycles so
-that a walk fits into the run. A second part of 95,000 cycles follows a reset with 12-cycle
-periods, in which the scrub overtakes the writer. Here the testbench holds the writer, or the
-window of one pass, until the scrub reads a chosen word. It covers these cases:
+reads far more often than at 128 cycles, then 200 periods of 128 cycles. The testbench sets the
+scrub interval to 5 cycles so that a walk fits into the run. A second part of about 100,000
+cycles follows a reset with 12-cycle periods, in which the scrub overtakes the writer. Here the
+testbench holds the writer, or the window of one pass, until the scrub reads a chosen word. It
+covers these cases:
 
 * words never written since the reset, holding flipped bits, are skipped;
 * a single error is written back before a pass reads the word, which the pass then reads clean;
@@ -171,17 +252,45 @@ every sample exact, and one of a single sample must move exactly one value.
 
 The model in ``check.py`` follows the scrub rules above and predicts every scrub read request,
 every RAM write and every error pulse, and the RAM contents are compared with it at the end.
+It places every macro access one cycle after its grant, so a bit flip made in that cycle is
+seen and an access granted just before a reset is dropped.
 
 For the error log, the stimulus puts double errors into the 128 baseline words of two passes
 of the second batch, on channels 3 and 4, so that the pre-read of one and the window read of
 the other find them in the same cycles. It also puts them into the last words that the pass
-cut by the reset reads, and into one word of channel 11, after whose check the scrub moves to
-the next address. The testbench tries a log read in about one cycle in four, and the read
-pops only a held entry, as the register file does. Once LOST passes 100 the testbench sets it
-to 65,520 by hierarchical write and stops reading until the next reset, so the run reaches
-saturation and resets a full log. ``check.py`` feeds every double error that its read model
-finds into a model of the log written from the interface specification, and compares the
-entry returned at every read try and every change of the entry count and LOST.
+cut by the reset reads, into one word of channel 11, after whose check the scrub moves to the
+next address, and into the first words read after the reset by the raw readout (channel 0) and
+by a baseline pre-read (channel 7). The testbench tries a log read in about one cycle in four,
+and the read pops only a held entry, as the register file does. Once LOST passes 100 the
+testbench sets it to 65,520 by hierarchical write and stops reading until the next reset, so
+the run reaches saturation and resets a full log. ``check.py`` feeds every double error that its
+read model finds into a model of the log written from the interface specification, and
+compares the entry returned at every read try and every change of the entry count and LOST.
+
+Nine raw readouts run beside the passes:
+
+#. ``T`` of the first batch, whose window crosses the ring wrap, requested with that batch, so
+   that the readout and a pass share every channel for part of its time;
+#. a sink ready in about half the cycles, requested while the first readout runs;
+#. a sink stalled with the last word of channel 3 unread until period ``T + 3587`` opens, with
+   that period past sidx zero, so that the word is read in that very period;
+#. a sink ready 5 cycles in 7, crossing period ``T + 3587`` on its own;
+#. a readout cut by the reset in channel 1;
+#. a readout requested in the first cycle after that reset;
+#. at 128-cycle periods, a readout requested with one pass on every channel of the same window,
+   so that each channel is read by its pass and by the readout at the same time;
+#. in the scrub part, a sink ready 2 cycles in 3;
+#. in the scrub part, a sink stalled with the last word of channel 5 unread until period
+   ``T + 3586`` opens, so that the word is read one period before the rule applies.
+
+The testbench checks at every raw read that the bound of 32 record words holds. ``check.py``
+models every raw read at its grant and expects each beat from the decoded word, with the
+channels that get raw overrun and the two beats of a double error left out. Every other beat
+must also equal the window as stored when the readout was requested. The trailer must match
+the reads (overrun by the period of each grant, double errors by the decoder) and also the bits
+that the placement of each case fixes whatever the read timing. After the reset nothing of the
+cut readout may leave. A readout on a ready sink at the real writer rate must end within
+12,745 cycles of its request (``RAW`` of 12,800 cycles less the 55 other words of a record).
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +299,7 @@ entry returned at every read try and every change of the entry count and LOST.
    * - Measurement
      - Cycles
    * - Pass accepted to first beat offered, readers idle
-     - 141, or 142 when a write holds a read
+     - 141 to 144
    * - Last beat of a frame to its status
      - 1
    * - Last beat of a frame to the next frame offered, pass already accepted
@@ -198,9 +307,23 @@ entry returned at every read try and every change of the entry count and LOST.
    * - First to last beat of a frame
      - 1,023
    * - Scrub walk at an interval of 5 cycles (61,440 without waits)
-     - 61,672 to 62,024
+     - 61,830 to 62,130
    * - Longest scrub visit, request to end
-     - 262
+     - 267
+   * - Raw readout on a ready sink, request to last beat, alone (case 6)
+     - 12,292
+   * - Raw readout in step with a pass on every channel, real writer rate (case 7)
+     - 12,422
+   * - Raw readout in step with the first batch, at 13 to 20 cycles per period (case 1)
+     - 12,985
+   * - Words read ahead of the output, at most
+     - 16
+
+Case 1 is over the limit, so it is printed and not timed. Its writer runs eight times and its
+scrub six times as often as in the block, and its passes follow one another every 1,030 cycles,
+while the FFT spaces the passes of the block by about 2,300 cycles, so a readout can share a
+channel with a pass only where the two sequences cross. Case 7 keeps the dense scrub and puts a
+pass on every channel.
 
 The log part of the run gives these counts, all checked against the model:
 
@@ -210,24 +333,28 @@ The log part of the run gives these counts, all checked against the model:
 
    * - Log case
      - Count
-   * - Double errors reported by the three readers
-     - 712
+   * - Double errors reported by the four readers
+     - 974
    * - Cycles with a window and a baseline report together
      - 61
+   * - Cycles with a raw readout report and another
+     - 23
    * - Scrub entries added (one of channel 11)
      - 7
+   * - Raw readout entries added
+     - 59
    * - Reports lost to a full log before LOST was preset
      - 100
    * - Reports lost in the cycle of a read of a full log
-     - 19
+     - 40
    * - Losses that leave LOST at 65,535
-     - 522
+     - 503
    * - Reports of reads granted in the last cycles before a reset
      - 2
    * - Resets of a full log
      - 1
    * - Entries read
-     - 66
+     - 220
 
 No cycle in the run has a scrub report together with a report of a pass reader, so that
-ordering is covered only by the window and baseline pairs.
+ordering is covered only by the window and baseline pairs and by the raw readout pairs.

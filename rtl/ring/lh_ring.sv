@@ -1,55 +1,49 @@
-// Ring buffers of the twelve channels with their scrub, and the readers of the passes.
+// Ring buffers of the twelve channels, their scrub, the pass readers and the raw readout.
 `include "lh_assert.svh"
 
 module lh_ring
   import lh_pkg::*;
 #(
-    parameter int unsigned ScrubInterval = 32  // cycles per scrub visit
+    parameter int unsigned ScrubInterval = 32,       // cycles per scrub visit
+    parameter lh_variant_e Variant       = VariantR  // -C has no raw readout
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             smp_valid_i,
-    input  lh_sample_t                       smp_i,
-    input  logic          [       SidxW-1:0] now_i,
-    input  logic                             pass_valid_i,
-    output logic                             pass_ready_o,
-    input  lh_pass_cmd_t                     pass_i,
-    output logic                             win_valid_o,
-    input  logic                             win_ready_i,
-    output lh_win_beat_t                     win_o,
-    output logic                             stat_valid_o,
-    output lh_pass_stat_t                    stat_o,
-    input  logic                             lock_valid_i,
-    input  logic          [       SidxW-1:0] lock_sidx_i,
-    output logic                             overrun_o,
-    output logic                             cor_o,
-    output logic                             unc_o,
-    output logic                             log_valid_o,
-    output lh_ring_log_t                     log_o,
-    input  logic                             log_pop_i,
-    output logic          [ RingLogCntW-1:0] log_count_o,
-    output logic          [RingLogLostW-1:0] log_lost_o,
-    input  logic                             raw_req_valid_i,
-    output logic                             raw_req_ready_o,
-    input  logic          [       SidxW-1:0] raw_req_t_i,
-    output logic                             raw_valid_o,
-    input  logic                             raw_ready_i,
-    output lh_raw_beat_t                     raw_o,
-    output lh_raw_trailer_t                  raw_trailer_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               smp_valid_i,
+    input  lh_sample_t                         smp_i,
+    input  logic            [       SidxW-1:0] now_i,
+    input  logic                               pass_valid_i,
+    output logic                               pass_ready_o,
+    input  lh_pass_cmd_t                       pass_i,
+    output logic                               win_valid_o,
+    input  logic                               win_ready_i,
+    output lh_win_beat_t                       win_o,
+    output logic                               stat_valid_o,
+    output lh_pass_stat_t                      stat_o,
+    input  logic                               lock_valid_i,
+    input  logic            [       SidxW-1:0] lock_sidx_i,
+    output logic                               overrun_o,
+    output logic                               cor_o,
+    output logic                               unc_o,
+    output logic                               log_valid_o,
+    output lh_ring_log_t                       log_o,
+    input  logic                               log_pop_i,
+    output logic            [ RingLogCntW-1:0] log_count_o,
+    output logic            [RingLogLostW-1:0] log_lost_o,
+    input  logic                               raw_req_valid_i,
+    output logic                               raw_req_ready_o,
+    input  logic            [       SidxW-1:0] raw_req_t_i,
+    output logic                               raw_valid_o,
+    input  logic                               raw_ready_i,
+    output lh_raw_beat_t                       raw_o,
+    output lh_raw_trailer_t                    raw_trailer_o
 );
 
-  // RAW READOUT
-  assign raw_req_ready_o = 1'b0;
-  assign raw_valid_o = 1'b0;
-  assign raw_o = '0;
-  assign raw_trailer_o = '0;
-  logic unused_raw;
-  assign unused_raw = ^{raw_req_valid_i, raw_req_t_i, raw_ready_i};
-
-  localparam int unsigned NumReaders = 3;
+  localparam int unsigned NumReaders = 4;
   localparam int unsigned ReaderWin = 0;  // port priority after the writer
   localparam int unsigned ReaderPre = 1;
   localparam int unsigned ReaderScrub = 2;
+  localparam int unsigned ReaderRaw = 3;  // after the scrub write-back too
 
   // WRITER
   logic wr_valid;
@@ -72,7 +66,7 @@ module lh_ring
   logic [RingCodeW-1:0] fix_code;
   logic fix_gnt;
   logic [NumCh-1:0] bank_fix_gnt;
-  logic [RingCodeW-1:0] wdata;
+  logic [RingCodeW-1:0] wdata_q;
 
   logic job_valid;
   logic job_ready;
@@ -82,8 +76,9 @@ module lh_ring
   logic pre_cor, pre_unc;
   logic win_cor, win_unc;
   logic scrub_cor, scrub_unc;
-  logic [ChW-1:0] win_unc_ch, pre_unc_ch, scrub_unc_ch;
-  logic [RingAddrW-1:0] win_unc_word, pre_unc_word, scrub_unc_word;
+  logic raw_cor, raw_unc;
+  logic [ChW-1:0] win_unc_ch, pre_unc_ch, scrub_unc_ch, raw_unc_ch;
+  logic [RingAddrW-1:0] win_unc_word, pre_unc_word, scrub_unc_word, raw_unc_word;
   logic [NumReaders-1:0] log_report;
   lh_ring_log_t log_entry[NumReaders];
 
@@ -104,9 +99,11 @@ module lh_ring
   );
 
   // BANKS
-  // The writer and the scrub write-back share one write data bus, so a write-back waits for a
-  // cycle in which no bank is written.
-  assign wdata = wr_valid ? wr_code : fix_code;
+  // The writer and the scrub write-back share one write data register, so a write-back waits for
+  // a cycle in which no bank is written. The register drives the data inputs of every macro.
+  always_ff @(posedge clk_i) begin
+    if (wr_valid || fix_valid) wdata_q <= wr_valid ? wr_code : fix_code;
+  end
 
   for (genvar c = 0; c < NumCh; c++) begin : g_bank
     logic [NumReaders-1:0] req;
@@ -116,13 +113,14 @@ module lh_ring
     end
 
     lh_ring_bank #(
-        .NumReaders(NumReaders)
+        .NumReaders  (NumReaders),
+        .PriorReaders(ReaderRaw)
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .wr_valid_i (wr_valid && (wr_ch == ChW'(c))),
         .wr_addr_i  (wr_addr),
-        .wdata_i    (wdata),
+        .wdata_i    (wdata_q),
         .rd_req_i   (req),
         .rd_addr_i  (rd_addr),
         .rd_gnt_o   (bank_gnt[c]),
@@ -219,22 +217,296 @@ module lh_ring
       .unc_word_o (scrub_unc_word)
   );
 
+  // RAW READOUT
+  if (Variant == VariantR) begin : g_raw
+    localparam int unsigned Lanes = 4;
+    localparam int unsigned LaneIdxW = 2;
+    localparam int unsigned RawAheadWords = 16;  // read and not yet sent, reads in flight included
+    localparam int unsigned RawCreditW = $clog2(RawAheadWords + 1);
+    localparam int unsigned RawIndexW = $clog2(WinWords);
+    localparam int unsigned RawHalfW = 16;
+
+    typedef struct packed {
+      logic sat;
+      logic [Lanes-1:0][SampleW-1:0] lane;
+    } raw_word_t;
+
+    typedef struct packed {
+      logic last;
+      logic [Lanes-1:0][SampleW-1:0] lane;
+    } raw_fifo_word_t;
+
+    typedef struct packed {
+      logic [ChW-1:0] ch;
+      logic [RingAddrW-1:0] word;
+      logic last;
+    } raw_tag_t;
+
+    logic raw_ready_q;
+    logic raw_active_q, raw_active_d;
+    logic raw_issuing_q;
+    logic [RingAddrW-1:0] raw_first_q;
+    logic [SidxW-1:0] raw_deadline_q;  // T + RawOverwriteLag
+    logic [ChW-1:0] raw_ch_q;
+    logic [RawIndexW-1:0] raw_index_q;
+    logic [RingAddrW-1:0] raw_addr_q;
+    logic [RawCreditW-1:0] raw_credit_q;
+    logic raw_take;
+    logic raw_grant;
+    logic raw_issue_last;
+    logic raw_release;
+    logic [SidxW-1:0] raw_late_diff;
+    logic raw_late;
+    logic raw_sent_q, raw_ret_q, raw_code_valid_q;
+    raw_tag_t raw_sent_tag_q, raw_ret_tag_q, raw_code_tag_q;
+    logic [RingCodeW-1:0] raw_code_q;
+    raw_word_t raw_dec_word;
+    logic raw_dec_cor, raw_dec_unc;
+    logic raw_unused_sat;
+    logic [NumCh-1:0] raw_ovr_q;
+    logic [NumCh-1:0] raw_unc_q;
+    raw_fifo_word_t raw_push, raw_head;
+    logic raw_fifo_in_ready, raw_fifo_out_valid;
+    logic [RawCreditW-1:0] raw_fifo_count;
+    logic raw_phase_q;
+    logic raw_beat;
+    logic [SampleW-1:0] raw_low, raw_high;  // samples of the beat
+
+    // A readout holds the reader from its request to its last beat, and a reset drops it whole.
+    // Words are read in record order, and a word stays in the credit until its second beat
+    // leaves, so no word is read more than RawAheadWords words ahead of the output.
+    assign raw_take = raw_req_valid_i && raw_ready_q;
+    assign raw_req_ready_o = raw_ready_q;
+    assign raw_release = raw_beat && raw_phase_q;
+
+    always_comb begin
+      raw_active_d = raw_active_q;
+      if (raw_take) raw_active_d = 1'b1;
+      else if (raw_beat && raw_o.last) raw_active_d = 1'b0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_ready_q    <= 1'b0;
+        raw_active_q   <= 1'b0;
+        raw_first_q    <= '0;
+        raw_deadline_q <= '0;
+      end else begin
+        raw_ready_q  <= !raw_active_d;
+        raw_active_q <= raw_active_d;
+        if (raw_take) begin
+          raw_first_q    <= raw_req_t_i[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
+          raw_deadline_q <= raw_req_t_i + SidxW'(RawOverwriteLag);
+        end
+      end
+    end
+
+    assign rd_req[ReaderRaw] = raw_issuing_q && (raw_credit_q < RawCreditW'(RawAheadWords));
+    assign rd_ch[ReaderRaw] = raw_ch_q;
+    assign rd_addr[ReaderRaw] = raw_addr_q;
+    assign raw_grant = rd_req[ReaderRaw] && rd_gnt[ReaderRaw];
+    assign raw_issue_last = (raw_index_q == RawIndexW'(WinWords - 1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_issuing_q <= 1'b0;
+        raw_ch_q      <= '0;
+        raw_index_q   <= '0;
+        raw_addr_q    <= '0;
+      end else if (raw_take) begin
+        raw_issuing_q <= 1'b1;
+        raw_ch_q      <= '0;
+        raw_index_q   <= '0;
+        raw_addr_q    <= raw_req_t_i[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
+      end else if (raw_grant) begin
+        raw_index_q <= raw_index_q + 1'b1;
+        if (raw_issue_last) begin
+          raw_addr_q <= raw_first_q;
+          raw_ch_q   <= raw_ch_q + 1'b1;
+          if (raw_ch_q == ChW'(NumCh - 1)) raw_issuing_q <= 1'b0;
+        end else begin
+          raw_addr_q <= raw_addr_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_credit_q <= '0;
+      end else begin
+        raw_credit_q <= raw_credit_q + RawCreditW'(raw_grant) - RawCreditW'(raw_release);
+      end
+    end
+
+    // RAW OVERWRITE RULE
+    // A read granted in or after period T + RawOverwriteLag marks its channel. The compare is
+    // modulo 2^32, as for every sample index.
+    assign raw_late_diff = now_i - raw_deadline_q;
+    assign raw_late = !raw_late_diff[SidxW-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_ovr_q <= '0;
+      end else if (raw_take) begin
+        raw_ovr_q <= '0;
+      end else if (raw_grant && raw_late) begin
+        raw_ovr_q[raw_ch_q] <= 1'b1;
+      end
+    end
+
+    // RAW READ PIPELINE
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_sent_q       <= 1'b0;
+        raw_ret_q        <= 1'b0;
+        raw_code_valid_q <= 1'b0;
+        raw_sent_tag_q   <= '0;
+        raw_ret_tag_q    <= '0;
+        raw_code_tag_q   <= '0;
+        raw_code_q       <= '0;
+      end else begin
+        raw_sent_q       <= raw_grant;
+        raw_ret_q        <= raw_sent_q;
+        raw_code_valid_q <= raw_ret_q;
+        if (raw_grant) begin
+          raw_sent_tag_q.ch   <= raw_ch_q;
+          raw_sent_tag_q.word <= raw_addr_q;
+          raw_sent_tag_q.last <= raw_issue_last && (raw_ch_q == ChW'(NumCh - 1));
+        end
+        if (raw_sent_q) raw_ret_tag_q <= raw_sent_tag_q;
+        if (raw_ret_q) begin
+          raw_code_tag_q <= raw_ret_tag_q;
+          raw_code_q     <= rdata[raw_ret_tag_q.ch];
+        end
+      end
+    end
+
+    lh_ring_dec u_raw_dec (
+        .code_i(raw_code_q),
+        .data_o(raw_dec_word),
+        .cor_o (raw_dec_cor),
+        .unc_o (raw_dec_unc)
+    );
+
+    assign raw_unused_sat = raw_dec_word.sat;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_cor      <= 1'b0;
+        raw_unc      <= 1'b0;
+        raw_unc_ch   <= '0;
+        raw_unc_word <= '0;
+        raw_unc_q    <= '0;
+      end else begin
+        raw_cor <= raw_code_valid_q && raw_dec_cor;
+        raw_unc <= raw_code_valid_q && raw_dec_unc;
+        if (raw_code_valid_q) begin
+          raw_unc_ch   <= raw_code_tag_q.ch;
+          raw_unc_word <= raw_code_tag_q.word;
+        end
+        if (raw_take) raw_unc_q <= '0;
+        else if (raw_code_valid_q && raw_dec_unc) raw_unc_q[raw_code_tag_q.ch] <= 1'b1;
+      end
+    end
+
+    // RAW READ-AHEAD FIFO
+    assign raw_push.last = raw_code_tag_q.last;
+    assign raw_push.lane = raw_dec_word.lane;
+
+    lh_fifo #(
+        .Width($bits(raw_fifo_word_t)),
+        .Depth(RawAheadWords)
+    ) u_raw_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_valid_i (raw_code_valid_q),
+        .in_ready_o (raw_fifo_in_ready),
+        .in_data_i  (raw_push),
+        .out_valid_o(raw_fifo_out_valid),
+        .out_ready_i(raw_release),
+        .out_data_o (raw_head),
+        .count_o    (raw_fifo_count)
+    );
+
+    // RAW BEATS
+    // Lanes 0 and 1 of a word leave first, lanes 2 and 3 in the next beat.
+    assign raw_valid_o = raw_fifo_out_valid;
+    assign raw_beat = raw_valid_o && raw_ready_i;
+    assign raw_o.last = raw_head.last && raw_phase_q;
+    assign raw_low = raw_phase_q ? raw_head.lane[2] : raw_head.lane[0];
+    assign raw_high = raw_phase_q ? raw_head.lane[3] : raw_head.lane[1];
+    assign raw_o.data = {RawHalfW'($signed(raw_high)), RawHalfW'($signed(raw_low))};
+    assign raw_trailer_o.ovr = raw_ovr_q;
+    assign raw_trailer_o.unc = raw_unc_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_phase_q <= 1'b0;
+      end else if (raw_beat) begin
+        raw_phase_q <= !raw_phase_q;
+      end
+    end
+
+    `LH_ASSERT_HANDSHAKE(RawReqHandshake, raw_req_valid_i, raw_req_ready_o, raw_req_t_i, clk_i,
+                         rst_ni)
+    `LH_ASSERT_HANDSHAKE(RawBeatHandshake, raw_valid_o, raw_ready_i, raw_o, clk_i, rst_ni)
+    `LH_ASSERT(RawTrailerHeld,
+               (raw_valid_o && raw_o.last && !raw_ready_i) |=> $stable(raw_trailer_o), clk_i,
+               rst_ni)
+    `LH_ASSERT(RawTakeIdle,
+               raw_take |-> (!raw_active_q && (raw_credit_q == '0) && !raw_fifo_out_valid), clk_i,
+               rst_ni)
+    `LH_ASSERT(RawAheadBound, raw_credit_q <= RawCreditW'(RawAheadWords), clk_i, rst_ni)
+    `LH_ASSERT(RawCreditExact,
+               raw_credit_q == (RawCreditW'(raw_sent_q) + RawCreditW'(raw_ret_q) +
+                                                RawCreditW'(raw_code_valid_q) + raw_fifo_count),
+               clk_i, rst_ni)
+    `LH_ASSERT(RawFifoRoom, raw_code_valid_q |-> raw_fifo_in_ready, clk_i, rst_ni)
+    `LH_ASSERT(RawReadActive, rd_req[ReaderRaw] |-> raw_active_q, clk_i, rst_ni)
+    `LH_ASSERT(RawBeatActive, raw_valid_o |-> raw_active_q, clk_i, rst_ni)
+    `LH_ASSERT(RawChannelInRange, rd_req[ReaderRaw] |-> (rd_ch[ReaderRaw] < ChW'(NumCh)), clk_i,
+               rst_ni)
+    `LH_ASSERT(RawLastAfterIssue, (raw_valid_o && raw_o.last) |-> !raw_issuing_q, clk_i, rst_ni)
+    `LH_ASSERT_KNOWN(RawValidKnown, raw_valid_o, clk_i, rst_ni)
+    `LH_ASSERT_KNOWN(RawReadyKnown, raw_req_ready_o, clk_i, rst_ni)
+    `LH_COVER(RawAheadFull, raw_issuing_q && (raw_credit_q == RawCreditW'(RawAheadWords)), clk_i,
+              rst_ni)
+    `LH_COVER(RawReadHeld, rd_req[ReaderRaw] && !rd_gnt[ReaderRaw], clk_i, rst_ni)
+    `LH_COVER(RawLastHeld, raw_valid_o && raw_o.last && !raw_ready_i, clk_i, rst_ni)
+
+  end else begin : g_no_raw
+    logic unused_raw;
+    assign unused_raw = ^{raw_req_valid_i, raw_req_t_i, raw_ready_i};
+    assign rd_req[ReaderRaw] = 1'b0;
+    assign rd_ch[ReaderRaw] = '0;
+    assign rd_addr[ReaderRaw] = '0;
+    assign raw_req_ready_o = 1'b0;
+    assign raw_valid_o = 1'b0;
+    assign raw_o = '0;
+    assign raw_trailer_o = '0;
+    assign raw_cor = 1'b0;
+    assign raw_unc = 1'b0;
+    assign raw_unc_ch = '0;
+    assign raw_unc_word = '0;
+  end
+
   // ERROR PULSES
   lh_ring_pulse #(
-      .Sources(3)
+      .Sources(NumReaders)
   ) u_cor (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .hit_i  ({scrub_cor, pre_cor, win_cor}),
+      .hit_i  ({raw_cor, scrub_cor, pre_cor, win_cor}),
       .pulse_o(cor_o)
   );
 
   lh_ring_pulse #(
-      .Sources(3)
+      .Sources(NumReaders)
   ) u_unc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .hit_i  ({scrub_unc, pre_unc, win_unc}),
+      .hit_i  ({raw_unc, scrub_unc, pre_unc, win_unc}),
       .pulse_o(unc_o)
   );
 
@@ -243,9 +515,11 @@ module lh_ring
     log_report[ReaderWin] = win_unc;
     log_report[ReaderPre] = pre_unc;
     log_report[ReaderScrub] = scrub_unc;
+    log_report[ReaderRaw] = raw_unc;
     log_entry[ReaderWin] = '{reader: RingLogWindow, ch: win_unc_ch, word: win_unc_word};
     log_entry[ReaderPre] = '{reader: RingLogBaseline, ch: pre_unc_ch, word: pre_unc_word};
     log_entry[ReaderScrub] = '{reader: RingLogScrub, ch: scrub_unc_ch, word: scrub_unc_word};
+    log_entry[ReaderRaw] = '{reader: RingLogRaw, ch: raw_unc_ch, word: raw_unc_word};
   end
 
   lh_ring_log #(
@@ -269,6 +543,9 @@ module lh_ring
              rst_ni)
   `LH_ASSERT(RingWindowIntact, pass_valid_i |-> (pass_age < int'(DeadlineLag)), clk_i, rst_ni)
   `LH_ASSERT(RingFixAlone, fix_gnt |-> !wr_valid, clk_i, rst_ni)
+  `LH_ASSERT(RingRawAfterPasses,
+             rd_gnt[ReaderRaw] |-> !(rd_req[ReaderWin] && (rd_ch[ReaderWin] == rd_ch[ReaderRaw])),
+             clk_i, rst_ni)
   `LH_ASSERT(RingPassChannel, pass_valid_i |-> (pass_i.ch < ChW'(NumCh)), clk_i, rst_ni)
   // The scheduler withdraws a command that has not been taken once its window is within PASS of
   // the read deadline, so the handshake rule holds only before that.

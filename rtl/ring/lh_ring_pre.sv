@@ -49,10 +49,11 @@ module lh_ring_pre
   logic [RingAddrW-1:0] addr_q;
   logic [CountW-1:0] issued_q;
   logic [CountW-1:0] summed_q;
+  logic sent_q;  // RAM read in this cycle
   logic ret_q;  // RAM output valid
   logic code_valid_q;
   logic [RingCodeW-1:0] code_q;
-  logic [RingAddrW-1:0] ret_word_q, code_word_q, unc_word_q;
+  logic [RingAddrW-1:0] sent_word_q, ret_word_q, code_word_q, unc_word_q;
   word_t word;
   logic  unused_sat;
   logic dec_cor, dec_unc;
@@ -104,9 +105,11 @@ module lh_ring_pre
     if (!rst_ni) begin
       addr_q   <= '0;
       issued_q <= '0;
+      sent_q   <= 1'b0;
       ret_q    <= 1'b0;
     end else begin
-      ret_q <= rd_req_o && rd_gnt_i;
+      sent_q <= rd_req_o && rd_gnt_i;
+      ret_q  <= sent_q;
       if (take) begin
         addr_q   <= pass_i.t[RingAddrW+LaneIdxW-1:LaneIdxW] - RingAddrW'(PreWords);
         issued_q <= '0;
@@ -122,11 +125,13 @@ module lh_ring_pre
     if (!rst_ni) begin
       code_valid_q <= 1'b0;
       code_q       <= '0;
+      sent_word_q  <= '0;
       ret_word_q   <= '0;
       code_word_q  <= '0;
     end else begin
       code_valid_q <= ret_q;
-      if (rd_req_o && rd_gnt_i) ret_word_q <= addr_q;
+      if (rd_req_o && rd_gnt_i) sent_word_q <= addr_q;
+      if (sent_q) ret_word_q <= sent_word_q;
       if (ret_q) begin
         code_q      <= rdata_i[cmd_q.ch];
         code_word_q <= ret_word_q;

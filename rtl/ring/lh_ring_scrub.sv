@@ -34,6 +34,7 @@ module lh_ring_scrub
   typedef enum logic [2:0] {
     ScrubWait,
     ScrubRead,
+    ScrubSent,
     ScrubReturn,
     ScrubCheck,
     ScrubFix
@@ -108,7 +109,8 @@ module lh_ring_scrub
           else done = 1'b1;
         end
       end
-      ScrubRead: if (rd_gnt_i) state_d = ScrubReturn;
+      ScrubRead: if (rd_gnt_i) state_d = ScrubSent;
+      ScrubSent: state_d = ScrubReturn;
       ScrubReturn: state_d = ScrubCheck;
       ScrubCheck: begin
         if (single) begin

@@ -69,15 +69,15 @@ module lh_ring_win
   logic grant;
   logic take;
 
-  logic ret_q, code_valid_q, data_valid_q;
-  tag_t ret_tag_q, code_tag_q, data_tag_q;
-  logic [ChW-1:0] ret_ch_q, code_ch_q, unc_ch_q;
-  logic [RingAddrW-1:0] ret_word_q, code_word_q, unc_word_q;
+  logic sent_q, ret_q, code_valid_q, data_valid_q;
+  tag_t sent_tag_q, ret_tag_q, code_tag_q, data_tag_q;
+  logic [ChW-1:0] sent_ch_q, ret_ch_q, code_ch_q, unc_ch_q;
+  logic [RingAddrW-1:0] sent_word_q, ret_word_q, code_word_q, unc_word_q;
   logic [RingCodeW-1:0] code_q;
   word_t dec_word, word_q;
   logic dec_cor, dec_unc;
   logic word_cor_q, word_unc_q;
-  logic [SampleW-1:0] ret_check_q, code_check_q, data_check_q;
+  logic [SampleW-1:0] sent_check_q, ret_check_q, code_check_q, data_check_q;
   logic [Lanes-1:0][SampleW-1:0] check_lane_n_q;
   logic signed [DiffW-1:0] check_even, check_odd;
   logic beat_mismatch;
@@ -125,16 +125,22 @@ module lh_ring_win
 
   // READ ISSUE
   // Count the words in flight against the FIFO so that every read finds room when it lands.
-  assign credit_used = FifoCountW'(ret_q) + FifoCountW'(code_valid_q) + FifoCountW'(data_valid_q) +
-      (FifoCountW + 1)'(fifo_count);
+  assign credit_used = FifoCountW'(sent_q) + FifoCountW'(ret_q) + FifoCountW'(code_valid_q) +
+      FifoCountW'(data_valid_q) + (FifoCountW + 1)'(fifo_count);
   assign rd_req_o = active_q && (credit_used < (FifoCountW + 1)'(FifoDepth));
   assign rd_ch_o = ch_q;
   assign rd_addr_o = addr_q;
   assign grant = rd_req_o && rd_gnt_i;
 
   // READ PIPELINE
+  // The RAM sees the read in the cycle after the grant and returns the word in the one after.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sent_q         <= 1'b0;
+      sent_tag_q     <= '0;
+      sent_ch_q      <= '0;
+      sent_word_q    <= '0;
+      sent_check_q   <= '0;
       ret_q          <= 1'b0;
       code_valid_q   <= 1'b0;
       data_valid_q   <= 1'b0;
@@ -156,16 +162,23 @@ module lh_ring_win
       data_check_q   <= '0;
       check_lane_n_q <= '0;
     end else begin
-      ret_q        <= grant;
+      sent_q       <= grant;
+      ret_q        <= sent_q;
       code_valid_q <= ret_q;
       data_valid_q <= code_valid_q;
       if (grant) begin
-        ret_ch_q           <= ch_q;
-        ret_word_q         <= addr_q;
-        ret_tag_q.id       <= id_q;
-        ret_tag_q.last     <= (issued_q == IssueW'(WinWords - 1));
-        ret_tag_q.baseline <= baseline_q;
-        ret_check_q        <= check_base_q;
+        sent_ch_q           <= ch_q;
+        sent_word_q         <= addr_q;
+        sent_tag_q.id       <= id_q;
+        sent_tag_q.last     <= (issued_q == IssueW'(WinWords - 1));
+        sent_tag_q.baseline <= baseline_q;
+        sent_check_q        <= check_base_q;
+      end
+      if (sent_q) begin
+        ret_ch_q    <= sent_ch_q;
+        ret_word_q  <= sent_word_q;
+        ret_tag_q   <= sent_tag_q;
+        ret_check_q <= sent_check_q;
       end
       if (ret_q) begin
         code_tag_q   <= ret_tag_q;

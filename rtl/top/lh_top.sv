@@ -185,7 +185,9 @@ module lh_top
       .bus_err_o(bus_err)
   );
 
-  lh_ring u_ring (
+  lh_ring #(
+      .Variant(Variant)
+  ) u_ring (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .smp_valid_i(smp_valid),

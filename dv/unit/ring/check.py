@@ -12,8 +12,12 @@ SCRUB_INTERVAL = 5  # as set by tb_ring
 LOSS = 6  # an error found this close before a reset may lose its pulse
 LOG_DEPTH = 8
 LOST_MAX = 65535
-LOG_DELAY = 3  # grant of a read to the edge that adds its entry
-READERS = {"w": 1, "p": 2, "s": 3}  # reader codes of a log entry, also the order within a cycle
+LOG_DELAY = 4  # grant of a read to the edge that adds its entry
+READERS = {"w": 1, "p": 2, "s": 3, "r": 0}  # reader codes of a log entry
+ORDER = "wpsr"  # order of the entries of one cycle
+RAW_LAG = 3587  # period in which a window's first word is rewritten
+RAW_BEATS = NUM_CH * 2 * WIN_WORDS
+RAW_LIMIT = 100 * 128 - 55  # cycles a readout may take on a ready sink
 
 # (64,57) EXTENDED HAMMING
 # Bit 0 is the overall parity, check bit k is at bit 2^k, and data bit j at the j-th position
@@ -71,10 +75,10 @@ def kind_of(code):
 class ScrubModel:
     """The scrub as the ring note states it. Visits start at least SCRUB_INTERVAL cycles apart,
     and never before the previous one ends, in address order with the channel counting fastest. A
-    word outside its ring's written span is skipped. A covered word is read at the lowest port
-    priority, and a single error is written back from three cycles after the read, again at the
-    lowest priority and only in a cycle without a ring write, unless the writer wrote the word in
-    between."""
+    word outside its ring's written span is skipped. A covered word is read after the pass
+    readers, and a single error is written back from four cycles after the read, again after the
+    pass readers and only in a cycle without a ring write, unless the writer wrote the word in
+    between. The raw readout never holds the scrub."""
 
     def __init__(self):
         self.reset()
@@ -125,7 +129,9 @@ class ScrubModel:
                 self.code = mem[ch].get(addr)
                 self.read_cycle = cyc
                 out["read"] = (ch, addr, self.code)
-                nxt = "return"
+                nxt = "sent"
+        elif st == "sent":
+            nxt = "return"
         elif st == "return":
             nxt = "check"
         elif st == "check":
@@ -189,11 +195,11 @@ def read_rows(path, conv):
 
 def check_log(run, fail, reports, reset_cycles, last_cycle):
     """Model of the ring error log. Every double error found by a read adds an entry at the end
-    of the third cycle after its grant, so that it is readable from the fourth. Entries of one
-    cycle go in reader order (window, baseline, scrub), and one that finds eight entries held,
-    counted before a read of the same cycle, is lost and counted in LOST, which saturates. A read
-    removes the oldest entry. A reset empties the log, clears LOST, and drops the reports of
-    reads granted in the three cycles before it."""
+    of the fourth cycle after its grant, so that it is readable from the fifth. Entries of one
+    cycle go in reader order (window, baseline, scrub, raw readout), and one that finds eight
+    entries held, counted before a read of the same cycle, is lost and counted in LOST, which
+    saturates. A read removes the oldest entry. A reset empties the log, clears LOST, and drops
+    the reports of reads granted in the four cycles before it."""
     tries = {}
     presets = {}
     got_states = []
@@ -209,17 +215,18 @@ def check_log(run, fail, reports, reset_cycles, last_cycle):
     at_edge = {}
     dropped = 0
     for edge, reader, ch, word in reports:
-        if any(r in resets for r in range(edge - 2, edge + 1)):
+        if any(r in resets for r in range(edge - LOG_DELAY + 1, edge + 1)):
             dropped += 1
             continue
-        at_edge.setdefault(edge, []).append((READERS[reader], ch, word))
+        at_edge.setdefault(edge, []).append((ORDER.index(reader), READERS[reader], ch, word))
     fifo = []
     lost = 0
     exp_states = []
     prev = None
     cover = dict(two_readers=0, window_and_baseline=0, scrub_added=0, lost_before_preset=0,
                  lost_while_read=0, saturated=0, reset_with_entries=0, read_of_empty=0,
-                 reads=0, dropped_by_reset=dropped, scrub_added_last_channel=0)
+                 reads=0, dropped_by_reset=dropped, scrub_added_last_channel=0, raw_added=0,
+                 raw_with_another=0)
     bad = 0
     for c in range(0, last_cycle + 1):
         if c in resets:
@@ -248,17 +255,20 @@ def check_log(run, fail, reports, reset_cycles, last_cycle):
                 cover["reads"] += 1
             else:
                 cover["read_of_empty"] += 1
-        entries = sorted(at_edge.get(c, []))
+        entries = [e[1:] for e in sorted(at_edge.get(c, []))]
         if len(entries) > 1:
             cover["two_readers"] += 1
             if {e[0] for e in entries} >= {1, 2}:
                 cover["window_and_baseline"] += 1
+            if 0 in {e[0] for e in entries}:
+                cover["raw_with_another"] += 1
         room = LOG_DEPTH - len(fifo)
         for e in entries:
             if room:
                 fifo.append(e)
                 room -= 1
                 cover["scrub_added"] += e[0] == 3
+                cover["raw_added"] += e[0] == 0
                 cover["scrub_added_last_channel"] += e[0] == 3 and e[1] == NUM_CH - 1
             else:
                 if not presets or c < min(presets):
@@ -281,12 +291,153 @@ def check_log(run, fail, reports, reset_cycles, last_cycle):
             fail("log case %s not covered" % name)
 
 
+def raw_value(lanes, half):
+    return ((lanes[2 * half + 1] & 0xFFFF) << 16) | (lanes[2 * half] & 0xFFFF)
+
+
+def check_raw(fail, raw_log, raw_expect, raw_reads, snapshots, reset_cycles, req_cycles, access):
+    """Every readout reads its twelve windows in record order and sends the decoded samples, two
+    per beat. A channel gets raw overrun when one of its reads is granted in or after period
+    T + 3587, compared modulo 2^32, and raw uncorrectable when one of its reads decodes a double
+    error. Samples of a channel without overrun must also equal its window as stored when the
+    readout was accepted. A reset ends a readout and nothing of it leaves afterwards."""
+    readouts = []
+    for cyc, kind, f in raw_log:
+        if kind == "accept":
+            readouts.append(dict(cycle=cyc, t=int(f[0]), reads=[], beats=[]))
+        elif not readouts:
+            fail("raw %s in cycle %d before any request" % (kind, cyc))
+        elif kind == "read":
+            readouts[-1]["reads"].append((cyc, int(f[0]), int(f[1]), int(f[2])))
+        else:
+            readouts[-1]["beats"].append((cyc, int(f[0], 16), int(f[1]), int(f[2], 16),
+                                          int(f[3], 16)))
+    if len(readouts) != len(raw_expect):
+        fail("%d raw readouts accepted, %d requested" % (len(readouts), len(raw_expect)))
+    cover = dict(waited=0, straddle=0, unc=0, ovr=0, cut=0, after_reset=0, modes=0,
+                 timed_with_pass=0)
+    pass_reads = {}  # cycle -> channels granted to a window or baseline read
+    for cyc, kind, ch, _, gnt in access:
+        if kind in "wp" and gnt:
+            pass_reads.setdefault(cyc, set()).add(ch)
+    modes = set()
+    durations = []
+    for n, (ro, exp) in enumerate(zip(readouts, raw_expect)):
+        row, mode, ovr_set, ovr_clear, unc_set, timed = exp
+        t = ro["t"]
+        first = ((t - 512) >> 2) & (WORDS - 1)
+        order = [(c, (first + j) & (WORDS - 1)) for c in range(NUM_CH) for j in range(WIN_WORDS)]
+        cut = min([r for r in reset_cycles if r > ro["cycle"]], default=None)
+        if cut is not None and any(c >= cut for c, *_ in ro["reads"] + ro["beats"]):
+            late = [c for c, *_ in ro["reads"] + ro["beats"] if c >= cut]
+            fail("raw %d: %d reads or beats after the reset in cycle %d" % (n, len(late), cut))
+        if any(r - ro["cycle"] in (-4, -3) for r in reset_cycles):
+            cover["after_reset"] += 1
+        if ro["cycle"] > req_cycles[n] + 2:
+            cover["waited"] += 1
+        got_order = [(ch, addr) for _, ch, addr, _ in ro["reads"]]
+        complete = len(ro["beats"]) == RAW_BEATS and ro["beats"][-1][2] == 1
+        if got_order != order[:len(got_order)] or (complete and got_order != order):
+            fail("raw %d: reads %d words out of order" % (n, len(got_order)))
+            continue
+
+        # expected trailer from the reads
+        exp_ovr = 0
+        exp_unc = 0
+        lanes = []
+        bad_words = set()  # the beats of a double error are not defined
+        before = 0
+        after = 0
+        for cyc, ch, addr, now in ro["reads"]:
+            if cyc not in raw_reads:
+                fail("raw %d: read in cycle %d not modelled" % (n, cyc))
+                lanes.append([0, 0, 0, 0])
+                continue
+            _, _, data, _, unc = raw_reads[cyc]
+            if unc:
+                bad_words.add(len(lanes))
+            if ((now - t - RAW_LAG) & MASK32) < (1 << 31):
+                exp_ovr |= 1 << ch
+                after |= 1 << ch
+            else:
+                before |= 1 << ch
+            exp_unc |= int(unc) << ch
+            lanes.append(lanes_of(data)[0])
+        cover["straddle"] += bin(before & after).count("1")
+
+        # beats
+        snap = snapshots[ro["cycle"]]
+        bad = 0
+        for b, (cyc, data, last, unc, ovr) in enumerate(ro["beats"]):
+            ch = b // (2 * WIN_WORDS)
+            if b >= RAW_BEATS:
+                fail("raw %d: more than %d beats" % (n, RAW_BEATS))
+                break
+            if last != int(b == RAW_BEATS - 1):
+                fail("raw %d beat %d: last %d" % (n, b, last))
+            if (exp_ovr >> ch) & 1 or (b >> 1) in bad_words:
+                continue
+            exp = raw_value(lanes[b >> 1], b & 1)
+            code = snap[ch].get(order[b >> 1][1])
+            stored = raw_value(lanes_of(decode(code)[0])[0], b & 1) if code is not None else None
+            if data != exp or data != stored:
+                bad += 1
+                if bad <= 3:
+                    fail("raw %d beat %d (channel %d): got %08x, read %08x, stored %s"
+                         % (n, b, ch, data, exp, "%08x" % stored if stored is not None else "none"))
+        if bad:
+            fail("raw %d: %d wrong beats" % (n, bad))
+        if not complete:
+            if cut is None:
+                fail("raw %d: %d beats and no last one" % (n, len(ro["beats"])))
+            else:
+                cover["cut"] += 1
+                print("check: raw %d T %d cut by the reset after %d beats and %d reads"
+                      % (n, t, len(ro["beats"]), len(ro["reads"])))
+            continue
+        modes.add(mode)
+        got_unc, got_ovr = ro["beats"][-1][3:5]
+        if (got_unc, got_ovr) != (exp_unc, exp_ovr):
+            fail("raw %d trailer unc %03x ovr %03x, expected unc %03x ovr %03x"
+                 % (n, got_unc, got_ovr, exp_unc, exp_ovr))
+        if ((got_ovr & ovr_set) != ovr_set or (got_ovr & ovr_clear)
+                or (got_unc & unc_set) != unc_set):
+            fail("raw %d trailer unc %03x ovr %03x against the placement: ovr set %03x, clear %03x,"
+                 " unc set %03x" % (n, got_unc, got_ovr, ovr_set, ovr_clear, unc_set))
+        cover["unc"] += got_unc != 0
+        cover["ovr"] += got_ovr != 0
+        cycles = ro["beats"][-1][0] - ro["cycle"]
+        print("check: raw %d T %d mode %d: %d cycles from request to last beat, trailer unc %03x"
+              " ovr %03x" % (n, t, mode, cycles, got_unc, got_ovr))
+        # pass reads granted on the channel the readout is reading
+        shared = 0
+        reads = ro["reads"]
+        for k, (cyc, ch, _, _) in enumerate(reads):
+            end = reads[k + 1][0] if k + 1 < len(reads) else cyc + 1
+            shared += sum(1 for c in range(cyc, end) if ch in pass_reads.get(c, ()))
+        print("check: raw %d: %d pass reads on the channel being read out" % (n, shared))
+        if timed:
+            durations.append(cycles)
+            cover["timed_with_pass"] += shared >= WIN_WORDS
+            if cycles > RAW_LIMIT:
+                fail("raw %d takes %d cycles on a ready sink, limit %d" % (n, cycles, RAW_LIMIT))
+    cover["modes"] = len(modes) >= 4
+    if durations:
+        print("check: raw readout on a ready sink at most %d cycles, limit %d"
+              % (max(durations), RAW_LIMIT))
+    for name, count in cover.items():
+        print("check: raw case %-20s %d" % (name, count))
+        if count == 0:
+            fail("raw case %s not covered" % name)
+
+
 def main():
     run = Path(sys.argv[1])
     fail = Failure()
     need = ["stim.txt", "passes.txt", "flips.txt", "beats.txt", "stats.txt", "accepts.txt",
             "offers.txt", "events.txt", "access.txt", "writes.txt", "stalls.txt", "dump.txt",
-            "upsets.txt", "upset_passes.txt", "applied.txt", "log.txt"]
+            "upsets.txt", "upset_passes.txt", "applied.txt", "log.txt", "raw.txt",
+            "raw_reqs.txt", "raw_expect.txt"]
     for name in need:
         if not (run / name).exists():
             print("check: %s missing" % name)
@@ -313,6 +464,8 @@ def main():
         fail("register upsets applied %s, planned %s" % (applied, upsets))
     if len(accepts) != n_passes:
         fail("%d of %d passes accepted" % (len(accepts), n_passes))
+    raw_log = read_rows(run / "raw.txt", lambda r: (int(r[0]), r[1], r[2:]))
+    raw_expect = read_rows(run / "raw_expect.txt", lambda r: [int(x) for x in r])
 
     # ROWS AND CYCLES
     # Stimulus line i is row i + 1. Without waits row r is sampled by rising edge r. A row that
@@ -331,6 +484,13 @@ def main():
     requests_at = {}
     for cyc, kind, ch, addr, gnt in access:
         requests_at.setdefault(cyc, []).append((kind, ch, addr, gnt))
+    for cyc, kind, f in raw_log:
+        if kind == "read":
+            requests_at.setdefault(cyc, []).append(("r", int(f[0]), int(f[1]), 1))
+    # The RAM sees the winner of a cycle in the next one, so a reset that starts in that cycle
+    # drops its access.
+    reset_rows = {cycle_of_row[i + 1] for i in range(len(stim)) if not stim[i][0]}
+    raw_reads = {}  # cycle -> (ch, addr, data, cor, unc)
 
     # WRITER, PASS READ AND SCRUB MODEL
     mem = [dict() for _ in range(NUM_CH)]
@@ -338,7 +498,7 @@ def main():
     sat_of_word = [dict() for _ in range(NUM_CH)]
     word_touch = [dict() for _ in range(NUM_CH)]  # (ch, word) -> cycles of writes and flips
     snapshots = {}
-    accept_cycles = {a[0] for a in accepts}
+    accept_cycles = {a[0] for a in accepts} | {c for c, k, _ in raw_log if k == "accept"}
     expect_ovr = []
     reset_cycles = []
     scrub = ScrubModel()
@@ -358,15 +518,17 @@ def main():
     reports = []  # (edge that adds the entry, reader, ch, word) of every double error found
     # The testbench releases reset one edge before its cycle 1, so the model starts at cycle 0.
     for cyc in range(0, last_cycle + 1):
-        for fch, addr, bit in flips_at.get(cyc, []):
+        # A flip lands before the edge of its cycle, so a read granted a cycle earlier sees it.
+        for fch, addr, bit in flips_at.get(cyc + 1, []):
             mem[fch][addr] = mem[fch].get(addr, None)
             if mem[fch][addr] is None:
                 fail("flip of unwritten word %d of channel %d" % (addr, fch))
                 mem[fch][addr] = 0
             mem[fch][addr] ^= 1 << bit
-            word_touch[fch].setdefault(addr, []).append(cyc)
+            word_touch[fch].setdefault(addr, []).append(cyc + 1)
             scrubbed.discard((fch, addr))
             double_seen.discard((fch, addr))
+        dropped_op = (cyc + 1) in reset_rows
         if cyc in accept_cycles:
             snapshots[cyc] = [dict(m) for m in mem]
         i = row_at.get(cyc)
@@ -401,14 +563,18 @@ def main():
         if write:
             busy_ch.add(write[0])
         for kind, rch, raddr, gnt in requests_at.get(cyc, []):
-            if kind in "wp":
-                busy_ch.add(rch)
+            if kind in "wpr":
+                if kind != "r":
+                    busy_ch.add(rch)
                 if gnt:
                     code = mem[rch].get(raddr)
                     if code is None:
                         fail("%s read of unwritten word %d of channel %d" % (kind, raddr, rch))
                         continue
                     k = kind_of(code)
+                    if kind == "r":
+                        raw_reads[cyc] = (rch, raddr, decode(code)[0], k == "single",
+                                          k == "double")
                     if k == "single":
                         found.append((cyc, "cor"))
                     elif k == "double":
@@ -440,8 +606,8 @@ def main():
             pending_fix = (sch, saddr)
         if out.get("found") == "double":
             found.append((cyc, "unc"))
-            # the check falls two cycles after the grant of the scrub read
-            reports.append((cyc + LOG_DELAY - 2, "s") + pending_fix)
+            # the check falls three cycles after the grant of the scrub read
+            reports.append((cyc + LOG_DELAY - 3, "s") + pending_fix)
             double_seen.add(pending_fix)
         if out.get("found") in ("clean", "double"):
             pending_fix = None
@@ -451,8 +617,9 @@ def main():
         if "fix" in out:
             sch, saddr, code, _ = out["fix"]
             found.append((cyc, "cor"))
-            exp_writes.append((cyc, sch, saddr, code))
-            mem[sch][saddr] = code
+            if not dropped_op:
+                exp_writes.append((cyc + 1, sch, saddr, code))
+                mem[sch][saddr] = code
             scrubbed.add((sch, saddr))
             last_fix[(sch, saddr)] = cyc
             n_fix += 1
@@ -463,10 +630,10 @@ def main():
             walks.append(cyc - walk_start + 1)
             walk_start = cyc + 1
 
-        if write:
+        if write and not dropped_op:
             wch, waddr, code = write
             mem[wch][waddr] = code
-            exp_writes.append((cyc, wch, waddr, code))
+            exp_writes.append((cyc + 1, wch, waddr, code))
             word_touch[wch].setdefault(waddr, []).append(cyc)
             scrub.note_write(wch, waddr)
             scrubbed.discard((wch, waddr))
@@ -676,6 +843,10 @@ def main():
 
     # ERROR LOG
     check_log(run, fail, reports, reset_cycles, last_cycle)
+
+    # RAW READOUT
+    req_cycles = [cycle_of_row[min(e[0] + 1, len(stim))] for e in raw_expect]
+    check_raw(fail, raw_log, raw_expect, raw_reads, snapshots, reset_cycles, req_cycles, access)
 
     # LATENCY
     if not idle or not after_frame:

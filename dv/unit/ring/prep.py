@@ -67,6 +67,14 @@ def channel_sat():
 SEG_S0 = 1600
 SEG_LEN = NUM_CH  # a beat in every cycle
 SEG_CANCEL_WORDS = [404 + 8 * i for i in range(12)]
+REAL_PERIODS = 200  # periods of 128 cycles after the main segment, the writer's real rate
+REAL_LEN = 128
+
+# RAW SINK MODES
+RAW_READY = 0
+RAW_RANDOM = 1
+RAW_STALL = 2  # arg1: beats before the stall, arg2: period that ends it
+RAW_BURST = 3  # arg2 ready cycles in every arg1
 
 
 def scrub_segment(base):
@@ -85,7 +93,7 @@ def scrub_segment(base):
             if sidx & 3 == 3:
                 lane3[(ch, p)] = r0 + len(rows) - 5
             rows.append([1, 1, ch, sidx, sample, sat, 0])
-    rows += [[1, 0, 0, 0, 0, 0, 0]] * 800
+    rows += [[1, 0, 0, 0, 0, 0, 0]] * 7000
 
     def row_of(p):
         return r0 + SEG_LEN * p + 1  # rows are counted from 1 by the testbench
@@ -113,6 +121,11 @@ def scrub_segment(base):
     flips.append((row_of(3000), 6, 728, bits(1)[0]))
     passes = [(row_of(3000), 3, 2112), (row_of(3400), 6, 3392)]
     holds = [(row_of(3400), 6, 728)]
+    # A raw readout from a bursty sink while the scrub walks and passes run. The next stalls with
+    # the last word of channel 5 unread until period T + 3586 opens, so that word is read a
+    # period before the overwrite rule applies and channel 6 is read across it.
+    raws = [(row_of(2200), 2112, RAW_BURST, 3, 2, 0, 0, 0, 0),
+            (row_of(3740), 2560, RAW_STALL, 6 * 1024 - 34, 2560 + 3586, 0xFC0, 0x03F, 0, 0)]
 
     # Cancellation. The writer waits at the lane-3 beat of each word until the scrub reads it,
     # then writes it 1 to 5 cycles later. The first wait lasts until the second walk arrives.
@@ -128,7 +141,7 @@ def scrub_segment(base):
         syncs[lane3[(ch, p)]] = (1 << 24) | (delay << 16) | (ch << 10) | w
     for i in range(len(rows)):
         rows[i] = rows[i] + [syncs.get(r0 - 5 + i, 0)]
-    return rows, flips, passes, holds
+    return rows, flips, passes, holds, raws
 
 
 def main():
@@ -168,6 +181,21 @@ def main():
                 cycles.append([1, 1, ch, sidx, int(samples[ch, r]) & 0x3FFF, int(sat[ch, r])])
             else:
                 cycles.append([1, 0, 0, 0, 0, 0])
+    # Periods at the real writer rate follow, so that a readout can be timed against the
+    # passes and the writer as they run in the block.
+    for r in range(PERIODS, PERIODS + REAL_PERIODS):
+        offsets = np.sort(rng.choice(np.arange(1, REAL_LEN), NUM_CH - 1, replace=False))
+        order = rng.permutation(np.arange(1, NUM_CH))
+        slot = {0: 0}
+        for ch, off in zip(order, offsets):
+            slot[int(off)] = int(ch)
+        period_cycle.append(len(cycles))
+        sidx = (S0 + r) & MASK32
+        for k in range(REAL_LEN):
+            if k in slot:
+                cycles.append([1, 1, slot[k], sidx, int(rng.integers(-8192, 8192)) & 0x3FFF, 0])
+            else:
+                cycles.append([1, 0, 0, 0, 0, 0])
     cycles += [[1, 0, 0, 0, 0, 0]] * 800
     n_cyc = len(cycles)
 
@@ -197,7 +225,7 @@ def main():
         lock[cyc:cyc + seg, 1] = (cur - diff) & MASK32
         cyc += seg
 
-    seg_rows, seg_flips, seg_passes, seg_holds = scrub_segment(n_cyc)
+    seg_rows, seg_flips, seg_passes, seg_holds, seg_raws = scrub_segment(n_cyc)
     with open(out_dir / "stim.txt", "w") as f:
         for i, row in enumerate(cycles):
             f.write("%x %x %x %08x %04x %x %x %08x 0\n" % (*row, lock[i, 0], lock[i, 1]))
@@ -238,7 +266,50 @@ def main():
     passes.append((reset_cycle + 3, 7, 8))  # first cycle after reset
     passes.append((reset_cycle + 3, 8, 16))
     passes.append((period_cycle[7700], 9, 1160))  # window holds the word cut by reset
+    # one pass per channel in step with a raw readout of the same window, at the real rate
+    t_real = (S0 + 5606) & MASK32
+    for ch in range(NUM_CH):
+        passes.append((period_cycle[PERIODS + 70], ch, t_real))
     passes += seg_passes
+
+    # RAW READOUTS
+    # Fields: row, T, sink mode, two mode arguments, the trailer bits that must be set and must
+    # be clear whatever the read timing, which follow from the placement below, and whether the
+    # readout is timed against the limit.
+    #  1. T1 across the ring wrap, in step with the passes of batch 1 on the same channels, with
+    #     the double errors of channels 2, 3 and 4 placed for batch 1
+    #  2. random sink, requested while the first still runs
+    #  3. sink stalled with the last word of channel 3 unread until period T + 3587 opens, the
+    #     deadline past sidx zero
+    #  4. bursty sink crossing period T + 3587 on its own
+    #  5. cut by the reset in channel 1
+    #  6. requested in the first cycle after the reset, alongside the passes of batch 3
+    #  7. at the real writer rate, in step with a pass on every channel, timed against the limit
+    # The first readout runs in step with passes at the accelerated writer and scrub rates of this
+    # bench, which the block never sees, so only its figure is printed.
+    def sidx(period):
+        return (S0 + period) & MASK32
+
+    t3 = (T1 + 1600) & MASK32
+    t4 = sidx(3000)
+    t5 = sidx(5606)
+    raws = [
+        (period_cycle[2200], T1, RAW_READY, 0, 0, 0, 0xFFF, 0x1C, 0),
+        (period_cycle[2900], (T1 + 800) & MASK32, RAW_RANDOM, 0, 0, 0, 0, 0, 0),
+        (period_cycle[4700], t3, RAW_STALL, 4096 - 34, (t3 + 3587) & MASK32, 0xFF8, 0x007, 0, 0),
+        (period_cycle[6250], t4, RAW_BURST, 7, 5, 0x800, 0x001, 0, 0),
+        (period_cycle[7380], t5, RAW_READY, 0, 0, 0, 0, 0, 0),
+        (reset_cycle + 3, t5, RAW_READY, 0, 0, 0, 0xFFF, 0x060, 1),
+        (period_cycle[PERIODS + 70], t5, RAW_READY, 0, 0, 0, 0xFFF, 0x001, 1),
+    ]
+    raws += seg_raws
+    with open(out_dir / "raw_reqs.txt", "w") as f:
+        for row, t, mode, arg1, arg2, *_ in raws:
+            f.write("%x %08x %x %x %08x\n" % (row, t, mode, arg1, arg2))
+    with open(out_dir / "raw_expect.txt", "w") as f:
+        for row, t, mode, _, _, ovr_set, ovr_clear, unc_set, timed in raws:
+            f.write("%d %d %d %d %d %d\n" % (row, mode, ovr_set, ovr_clear, unc_set, timed))
+
     with open(out_dir / "passes.txt", "w") as f:
         for i, (cyc0, ch, t) in enumerate(passes):
             f.write("%x %x %x %08x\n" % (cyc0, i & 3, ch, t))
@@ -299,6 +370,13 @@ def main():
     for w in range(226, 240):
         for b in rng.choice(64, 2, replace=False):
             flips.append((f2, 6, w, int(b)))
+    # Double errors read by the raw readout and by the baseline pre-read of channel 7 in the same
+    # cycles, right after the reset.
+    f3 = period_cycle[7420]
+    for ch, words in ((0, range(24, 48)), (7, range(898, 962))):
+        for w in words:
+            for b in rng.choice(64, 2, replace=False):
+                flips.append((f3, ch, w, int(b)))
     flips += seg_flips
     with open(out_dir / "flips.txt", "w") as f:
         for cyc0, ch, w, b in flips:
@@ -312,7 +390,8 @@ def main():
     with open(out_dir / "holds.txt", "w") as f:
         for r, ch, w in seg_holds:
             f.write("%x %x %x\n" % (r, ch, w))
-    print("prep: %d rows, %d passes, %d flips" % (n_cyc + len(seg_rows), len(passes), len(flips)))
+    print("prep: %d rows, %d passes, %d flips, %d raw readouts"
+          % (n_cyc + len(seg_rows), len(passes), len(flips), len(raws)))
 
 
 if __name__ == "__main__":

@@ -5,11 +5,13 @@ module tb_ring;
   import lh_pkg::*;
 
   localparam int unsigned MaxPasses = 64;
-  localparam int unsigned MaxFlips = 1024;
+  localparam int unsigned MaxFlips = 2048;
   localparam int unsigned MaxHolds = 8;
   localparam int unsigned MaxUpsets = 16;
   localparam int unsigned ScrubInterval = 5;  // short, so that a walk fits the run
   localparam int unsigned MaxStall = 200000;
+  localparam int unsigned MaxRaw = 16;
+  localparam int unsigned RawAheadBeats = 32;  // a word is read only after the beat 32 before it
 
   logic clk;
   logic rst_n;
@@ -35,6 +37,13 @@ module tb_ring;
   logic log_pop;
   logic [RingLogCntW-1:0] log_count;
   logic [RingLogLostW-1:0] log_lost;
+  logic raw_req_valid;
+  logic raw_req_ready;
+  logic [SidxW-1:0] raw_req_t;
+  logic raw_valid;
+  logic raw_ready;
+  lh_raw_beat_t raw;
+  lh_raw_trailer_t raw_trailer;
 
   always begin
     clk = 1'b0;
@@ -46,29 +55,36 @@ module tb_ring;
   lh_ring #(
       .ScrubInterval(ScrubInterval)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .smp_valid_i (smp_valid),
-      .smp_i       (smp),
-      .now_i       (now),
-      .pass_valid_i(pass_valid),
-      .pass_ready_o(pass_ready),
-      .pass_i      (pass),
-      .win_valid_o (win_valid),
-      .win_ready_i (win_ready),
-      .win_o       (win),
-      .stat_valid_o(stat_valid),
-      .stat_o      (stat),
-      .lock_valid_i(lock_valid),
-      .lock_sidx_i (lock_sidx),
-      .overrun_o   (overrun),
-      .cor_o       (cor),
-      .unc_o       (unc),
-      .log_valid_o (log_valid),
-      .log_o       (log_entry),
-      .log_pop_i   (log_pop),
-      .log_count_o (log_count),
-      .log_lost_o  (log_lost)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .smp_valid_i    (smp_valid),
+      .smp_i          (smp),
+      .now_i          (now),
+      .pass_valid_i   (pass_valid),
+      .pass_ready_o   (pass_ready),
+      .pass_i         (pass),
+      .win_valid_o    (win_valid),
+      .win_ready_i    (win_ready),
+      .win_o          (win),
+      .stat_valid_o   (stat_valid),
+      .stat_o         (stat),
+      .lock_valid_i   (lock_valid),
+      .lock_sidx_i    (lock_sidx),
+      .overrun_o      (overrun),
+      .cor_o          (cor),
+      .unc_o          (unc),
+      .log_valid_o    (log_valid),
+      .log_o          (log_entry),
+      .log_pop_i      (log_pop),
+      .log_count_o    (log_count),
+      .log_lost_o     (log_lost),
+      .raw_req_valid_i(raw_req_valid),
+      .raw_req_ready_o(raw_req_ready),
+      .raw_req_t_i    (raw_req_t),
+      .raw_valid_o    (raw_valid),
+      .raw_ready_i    (raw_ready),
+      .raw_o          (raw),
+      .raw_trailer_o  (raw_trailer)
   );
 
   // RAM PORT PROBES
@@ -107,11 +123,18 @@ module tb_ring;
   int upset_kind[MaxUpsets];
   int upset_bit[MaxUpsets];
   int num_upsets;
+  int raw_row[MaxRaw];
+  logic [SidxW-1:0] raw_t[MaxRaw];
+  int raw_mode[MaxRaw];
+  int raw_arg1[MaxRaw];
+  logic [SidxW-1:0] raw_arg2[MaxRaw];
+  int num_raw;
 
   task automatic load_lists();
     int fd;
     int a, b, c;
     logic [31:0] d;
+    logic [31:0] r_arg2;
     fd = $fopen("passes.txt", "r");
     if (fd == 0) $fatal(1, "passes.txt missing");
     num_passes = 0;
@@ -148,6 +171,20 @@ module tb_ring;
       upset_kind[num_upsets] = b;
       upset_bit[num_upsets]  = c;
       num_upsets++;
+    end
+    $fclose(fd);
+    fd = $fopen("raw_reqs.txt", "r");
+    if (fd == 0) $fatal(1, "raw_reqs.txt missing");
+    num_raw = 0;
+    while ($fscanf(
+        fd, "%h %h %h %h %h", a, d, b, c, r_arg2
+    ) == 5) begin
+      raw_row[num_raw]  = a;
+      raw_t[num_raw]    = d;
+      raw_mode[num_raw] = b;
+      raw_arg1[num_raw] = c;
+      raw_arg2[num_raw] = r_arg2;
+      num_raw++;
     end
     $fclose(fd);
     fd = $fopen("holds.txt", "r");
@@ -259,6 +296,23 @@ module tb_ring;
   int frames;
   int hold_until;
   int errors;
+
+  // RAW READOUT
+  // The sink follows the mode of the latest accepted request: 0 always ready, 1 ready in about
+  // half the cycles, 2 ready except from beat arg1 until the period arg2 opens, 3 ready in the
+  // first arg2 cycles of every arg1.
+  int raw_fd;
+  int next_raw;
+  bit raw_taken;
+  int raw_cur_mode;
+  int raw_cur_arg1;
+  logic [SidxW-1:0] raw_cur_arg2;
+  int raw_granted;  // words read for the current readout
+  int raw_sent;  // beats accepted before this cycle
+  int raw_beats;
+  int raw_ahead_max;
+  int raw_ahead_errors;
+  logic [SidxW-1:0] raw_diff;
   bit taken;
   logic signed [DiffW-1:0] x_even;  // struct members print wider than declared
   logic signed [DiffW-1:0] x_odd;
@@ -294,7 +348,21 @@ module tb_ring;
     win_ready = 1'b0;
     lock_valid = 1'b0;
     lock_sidx = '0;
+    raw_req_valid = 1'b0;
+    raw_req_t = '0;
+    raw_ready = 1'b0;
+    next_raw = 0;
+    raw_taken = 0;
+    raw_cur_mode = 0;
+    raw_cur_arg1 = 0;
+    raw_cur_arg2 = '0;
+    raw_granted = 0;
+    raw_sent = 0;
+    raw_beats = 0;
+    raw_ahead_max = 0;
+    raw_ahead_errors = 0;
     load_lists();
+    raw_fd = $fopen("raw.txt", "w");
     stim_fd = $fopen("stim.txt", "r");
     beats_fd = $fopen("beats.txt", "w");
     stats_fd = $fopen("stats.txt", "w");
@@ -435,6 +503,22 @@ module tb_ring;
         pass.t = pass_t[next_pass];
       end
 
+      if (raw_taken) raw_req_valid = 1'b0;
+      raw_taken = 0;
+      if (!rst_n) begin
+        raw_req_valid = 1'b0;
+      end else if (!raw_req_valid && next_raw < num_raw && row >= raw_row[next_raw]) begin
+        raw_req_valid = 1'b1;
+        raw_req_t = raw_t[next_raw];
+      end
+      raw_diff = now - raw_cur_arg2;
+      case (raw_cur_mode)
+        1: raw_ready = ($urandom_range(0, 1) == 0);
+        2: raw_ready = (raw_sent < raw_cur_arg1) || !raw_diff[SidxW-1];
+        3: raw_ready = ((cycle % raw_cur_arg1) < int'(raw_cur_arg2));
+        default: raw_ready = 1'b1;
+      endcase
+
       // A frame may wait for its first beat, a few frames for 2,000 cycles, and then it is taken
       // in every cycle.
       if (!in_frame && !offered && win_valid && (frames == 2 || frames == 7 || frames == 14)) begin
@@ -471,6 +555,44 @@ module tb_ring;
         $fwrite(stats_fd, "%0d %0d %0d %0d %0d %0d\n", cycle, stat.id, baseline, stat.sat,
                 stat.uncorr, stat.check_fail);
       end
+      // A word read ahead of the output by more than the bound is an error here, since the
+      // sink cannot see it.
+      if (u_dut.rd_req[3] && u_dut.rd_gnt[3]) begin
+        if (raw_granted >= RawAheadBeats / 2 &&
+            raw_sent < 2 * raw_granted - RawAheadBeats + 1) begin
+          if (raw_ahead_errors < 5) begin
+            $display("tb_ring: raw word %0d read in cycle %0d after only %0d beats", raw_granted,
+                     cycle, raw_sent);
+          end
+          raw_ahead_errors++;
+        end
+        if (raw_granted + 1 - raw_sent / 2 > raw_ahead_max) begin
+          raw_ahead_max = raw_granted + 1 - raw_sent / 2;
+        end
+        $fwrite(raw_fd, "%0d read %0d %0d %0d\n", cycle, u_dut.rd_ch[3], u_dut.rd_addr[3], now);
+        raw_granted++;
+      end
+      if (raw_req_valid && raw_req_ready) begin
+        raw_taken = 1;
+        $fwrite(raw_fd, "%0d accept %0d\n", cycle, raw_req_t);
+        raw_cur_mode = raw_mode[next_raw];
+        raw_cur_arg1 = raw_arg1[next_raw];
+        raw_cur_arg2 = raw_arg2[next_raw];
+        raw_granted  = 0;
+        raw_sent     = 0;
+        next_raw++;
+      end
+      if (raw_valid && raw_ready) begin
+        $fwrite(raw_fd, "%0d beat %h %0d %h %h\n", cycle, raw.data, raw.last, raw_trailer.unc,
+                raw_trailer.ovr);
+        raw_sent++;
+        raw_beats++;
+      end
+      if (!rst_n) begin
+        raw_granted = 0;
+        raw_sent = 0;
+      end
+
       // port collisions, counted to show that the run covers them
       if (u_dut.u_win.rd_req_o && !u_dut.u_win.rd_gnt_i) win_blocked++;
       if (u_dut.u_pre.rd_req_o && !u_dut.u_pre.rd_gnt_i && u_dut.u_win.rd_gnt_i &&
@@ -531,6 +653,7 @@ module tb_ring;
     $fclose(stalls_fd);
     $fclose(upsets_fd);
     $fclose(log_fd);
+    $fclose(raw_fd);
     dump_fd = $fopen("dump.txt", "w");
     for (int c = 0; c < NumCh; c++) begin
       for (int a = 0; a < RingWords; a++) $fwrite(dump_fd, "%0d %0d %h\n", c, a, peek(c, a));
@@ -552,6 +675,15 @@ module tb_ring;
       $display("tb_ring: only %0d of %0d bit flips applied", next_flip, num_flips);
       errors++;
     end
+    if (next_raw != num_raw) begin
+      $display("tb_ring: only %0d of %0d raw readouts accepted", next_raw, num_raw);
+      errors++;
+    end
+    if (raw_ahead_errors != 0) begin
+      $display("tb_ring: %0d raw reads ahead of the bound", raw_ahead_errors);
+      errors++;
+    end
+    $display("tb_ring: %0d raw beats, read-ahead at most %0d words", raw_beats, raw_ahead_max);
     if (next_upset != num_upsets) begin
       $display("tb_ring: only %0d of %0d register upsets applied", next_upset, num_upsets);
       errors++;
