@@ -20,25 +20,28 @@ The unit is built from these modules:
 * The twiddles come from ``lh_cos_pkg``, the quarter-wave table that the filter uses too.
 
 A normalizer holds its sub-block for exactly its length and registers the shift in the cycle
-the first sample leaves. The stage pairs take 1,031, 263, 71, 23 and 8 cycles, so a sample
-leaves the pipeline 1,397 cycles after its beat is taken. Twiddle products use three real
-products, whose sums equal the usual four exactly.
+the first sample leaves. The stage pairs take 1,032, 264, 72, 24 and 8 cycles, so a sample
+leaves the pipeline 1,401 cycles after its beat is taken. Twiddle products use three real
+products, whose sums equal the usual four exactly. The twiddle angle is registered before the
+table lookup, because the tag that selects it comes from the butterfly's output register.
 
 The two reorder buffers share two banks of 1,024 x 44 bits. Bank 0 keeps bins below 512 of
 both buffers and bank 1 the others, so the split reads both bins of a pair in one cycle and
 delivers one bin per cycle while ``lh_of`` is ready. The exponent of every bin is kept in its
 word, because each bin leaves stage pair 5 with an exponent of its own and the frame's largest
-is known only after the last bin.
+is known only after the last bin. The bank outputs, and the inverse buffer's output, are
+registered before any arithmetic, for the same reason as the delay lines below.
 
 Delay lines
 -----------
 
-A line of 64 samples or more is a two-port macro that is written and read in every cycle at
-neighbouring addresses. A shorter line is a shift register. The two 2P 64x32 macros of a
-64-sample line take 105,000 um2, less than the cells of its 2,560 flops (about 125,000 um2 at
-49 um2 per flop), while the 1,216 flops of a 32-sample line take only 60,000 um2. The tiles of
-a macro line are 32 bits wide, and the rest of the word goes to the narrowest macro of the same
-depth that holds it.
+A line of 64 samples or more is a two-port macro that is written and read in every cycle, with
+the read two addresses ahead of the write, and a register on its output. The macros take 5.2 to
+7.4 ns from clock to output at the slow corner, so the butterfly after a line starts from that
+register. A shorter line is a shift register. The two 2P 64x32 macros of a 64-sample line take
+105,000 um2, less than the cells of its 2,560 flops (about 125,000 um2 at 49 um2 per flop),
+while the 1,216 flops of a 32-sample line take only 60,000 um2. The tiles of a macro line are 32
+bits wide, and the rest of the word goes to the narrowest macro of the same depth that holds it.
 
 Only the two parts of a sample travel in a line. The rest of the tag changes rarely: the valid
 bit, direction and pass id are constant over a frame, the exponent over an input sub-block of
@@ -169,17 +172,22 @@ frame takes its first beat only when all of these hold:
 Frames fill the two buffers in turn and the split empties them in the same order. A frame holds
 its buffer from its first beat until the split reads its last pair. A forward frame is
 admitted only while a buffer is free, and that buffer stays free until the frame's first bin
-arrives 1,397 cycles later, so a hold of ``xbin_ready_i`` of any length never lets a write meet
+arrives 1,401 cycles later, so a hold of ``xbin_ready_i`` of any length never lets a write meet
 unread bins. A long hold only delays the next forward frame. ``ReorderReleased`` asserts that
 no bin is written to a buffer the split still holds.
 
 In steady state a forward frame starts right after the previous one is complete in its buffer,
-which gives 2,421 cycles per pass (1,024 input cycles and the pipeline latency). The split of a
+which gives 2,425 cycles per pass (1,024 input cycles and the pipeline latency). The split of a
 frame starts when the frame is complete. A hold of ``xbin_ready_i`` delays the product and so
 the inverse frame, whose turn at the input ends about 350 cycles before the forward frame after
 next is due. Holds that total less than about 350 cycles in one frame leave the rhythm
 unchanged, and a longer hold delays every later pass by its excess. ``lh_of`` holds ready for
 at most a few cycles per frame.
+
+The window port and the product port are not ready in reset and in the first cycle after it.
+Their ready signals come from flops that are set one cycle after reset, because the
+synchronized reset must not feed logic. A beat offered in the first cycle after reset is
+taken in the second.
 
 Accuracy
 --------
@@ -200,18 +208,18 @@ false alarms with a margin of 8.
 Verification
 ------------
 
-``make unit-fft`` runs ``tb_fft`` with stand-ins for the ring (pre-read of 130 to 260
-cycles), the scheduler and ``lh_of``. The filter stand-in applies one of two filter sets,
-holds the first bin until the check buffer of the pass two earlier is free, and drops ready in
-one cycle of sixteen. It holds two passes for 160 cycles. In two further events it holds one
-bin of a pass from the cycle it is offered: 5,000 cycles in mid-frame, 4,000 on the first bin,
-2,000 on the last bin, and 376, 1,500 and 9,000 cycles on three passes in a row. A hold of the
-first bin keeps the pass's products from starting, so only the reorder buffer rule stops the
-next forward frame. One window arrives late, so its pass waits for the inverse of the pass
-before. A reset is applied in mid-traffic and a window beat is offered in the first cycle after
-it. The cases include pulses with the baseline removed, tiny and full-scale signals, zeros,
-noise at several levels, and two frames that saturate a normalizer. ``check.py`` compares every
-X, inverse output and exponent with an integer model written from the specification, and
+``make unit-fft`` runs ``tb_fft`` with stand-ins for the ring (pre-read of 130 to 260 cycles),
+the scheduler and ``lh_of``. The filter stand-in applies one of two filter sets, holds the first
+bin until the check buffer of the pass two earlier is free, and drops ready in one cycle of
+sixteen. It holds two passes for 160 cycles. In two further events it holds one bin of a pass
+from the cycle it is offered: 5,000 cycles in mid-frame, 4,000 on the first bin, 2,000 on the
+last bin, and 376, 1,500 and 9,000 cycles on three passes in a row. A hold of the first bin
+keeps the pass's products from starting, so only the reorder buffer rule stops the next forward
+frame. One window arrives late, so its pass waits for the inverse of the pass before. A reset is
+applied in mid-traffic, and a window beat offered in the first cycle after it must be taken in
+the second. The cases include pulses with the baseline removed, tiny and full-scale signals,
+zeros, noise at several levels, and two frames that saturate a normalizer. ``check.py`` compares
+every X, inverse output and exponent with an integer model written from the specification, and
 charges every event without deliberate holds or late windows against the specification's
 admission charges.
 
@@ -224,20 +232,20 @@ admission charges.
    * - Passes compared bit for bit (4 more dropped by the reset)
      - 32 of 32
    * - First pass on an idle pipeline, command to result
-     - 7,303 cycles (57.1 periods)
+     - 7,314 cycles (57.1 periods)
    * - Later passes
-     - 2,421 cycles each
+     - 2,425 cycles each
    * - Event of 12 passes, first command to last result
-     - 33,857 cycles (264.5 periods)
+     - 33,910 cycles (264.9 periods)
    * - Largest hold in one frame
-     - 9,062 cycles
+     - 9,061 cycles
    * - Least time from a buffer's release to the next write into it
-     - 2,560 cycles
+     - 2,567 cycles
    * - Cycles a window waited only for a reorder buffer
-     - 1,593
+     - 1,590
 
-Every charged event meets its charge. Seeds 2 to 4 also pass, with first passes of 7,272 to
-7,316 cycles and events of 12 passes of 33,824 to 33,930 cycles.
+Every charged event meets its charge. Seeds 2 to 4 also pass, with first passes of 7,281 to
+7,327 cycles and events of 12 passes of 33,881 to 33,987 cycles.
 
 Energy checks
 -------------
@@ -252,13 +260,14 @@ exponent go into a table indexed by pass id. An entry is rewritten only by the n
 the same id, so four entries serve the four passes that can be in flight.
 
 The only square roots are those of the reference energies ``Sx`` and ``Ein``. Two sequential
-units compute them at one bit per cycle (20 and 33 cycles), starting at the last window beat
-and the last product beat, which come thousands of cycles before the roots are needed. The
-forward compare runs in three stages after the last bin of X, and its verdict waits in the
-table for the inverse. The inverse compare needs only shifts, one subtraction and one
-comparison, so the verdict leaves 6 cycles after the last inverse output. No divider is used.
-A verdict that finds its forward verdict or its root missing reports a failure, and an
-assertion fires, because the transform never delivers a pass in that order.
+units compute them at one bit per cycle (20 and 33 cycles), starting at the last window beat and
+the last product beat, which come thousands of cycles before the roots are needed. The forward
+compare runs in four stages after the last bin of X, and its verdict waits in the table for the
+inverse. The inverse compare needs only shifts, one subtraction and one comparison, so the
+verdict leaves 7 cycles after the last inverse output. The output energy saturates through a
+sticky carry beside its accumulator, which equals clamping every step. No divider is used. A
+verdict that finds its forward verdict or its root missing reports a failure, and an assertion
+fires, because the transform never delivers a pass in that order.
 
 Linear check
 ~~~~~~~~~~~~
@@ -409,7 +418,7 @@ only raise ``A``. For ``n_0 = 0`` one step is ``2^18``, and the bound is met exa
    * - Forward parts with the reference verdict
      - 338 of 338 (39 energy and 82 linear failures)
    * - Verdict after the last inverse output
-     - 6 cycles
+     - 7 cycles
    * - Single mantissa-bit flips of X past the energy tolerance
      - 24.4% (9,828 of 40,320)
    * - Single mantissa-bit flips of o past the tolerance

@@ -17,8 +17,10 @@ beat, or if a period is open and its channel is below 12 and not yet seen in tha
 The channel-0 beat of every eighth period hands the twelve block sums to the FIR. For each channel
 pair the FIR writes the two new sums into the history RAM and then reads the 64 history words of
 the pair, one per cycle. Both channels of a word share the tap, so one tap multiplexer feeds both
-multipliers. Read, 17x16 product and 40-bit accumulate are three registered stages, and the six
-pairs take 390 of the 1,024 cycles of a block. The history RAM is one ``lh_ram_1p`` of 512 x 34
+multipliers. Read, read data, 17x16 product and 40-bit accumulate are four registered stages.
+The read data is registered apart from the product because the macro's clock-to-output delay
+leaves too little of the cycle for the multiplier. The six pairs take 390 of the 1,024 cycles
+of a block. The history RAM is one ``lh_ram_1p`` of 512 x 34
 bits. Word ``{p, m mod 64}`` holds ``d[2p][m]`` in bits 16:0 and ``d[2p+1][m]`` in bits 33:17.
 ``S[m]`` and ``S[m-1]`` of every channel are kept in flops.
 
@@ -43,7 +45,7 @@ Cycle               Action
 ``t + 3``           event of a window closed by block ``m``
 ``t + 4 + i``       pulse mark ``i`` of that window
 ``t + 2 + 65p``     history write of pair ``p`` of block ``m + 1``
-``t + 394``         FIR sums of block ``m + 1`` final (taps are read during the run)
+``t + 395``         FIR sums of block ``m + 1`` final (taps are read during the run)
 ==================  ===========================================================================
 
 A close yields at most 96 marks (window 15, every channel firing every second block), so the

@@ -20,7 +20,9 @@ room for it and for every read already granted. A word returned with ``cs_rerr_i
 
 ``lh_of_product`` takes one bin per cycle through five stages. It has two paths with their own
 operand registers. The pipeline path forms ``Yp`` and ``SUMX``. The check path registers ``X``
-and the coefficient word a second time and forms ``Yc`` and a second ``SUMX``. The header words
+and the coefficient word a second time and forms ``Yc`` and a second ``SUMX``. Its operand
+registers hold the inverted values, because synthesis merges plain registers that load the same
+data, and the two paths would then share every register up to the products. The header words
 are also held twice. The ``ybin`` output passes a six-entry buffer, and a bin is accepted only
 when that buffer has room for every bin already in the pipeline, so ``xbin_ready_o`` does not
 depend on ``ybin_ready_i`` in the same cycle.
@@ -52,10 +54,16 @@ advances by ``n`` per bin, modulo 2,048. ``Tc`` and ``Ts`` come from a quarter-w
 checks the folded table against all 2,048 points of both functions. It is split into banks of
 128 entries to keep synthesis from inferring a memory over the flow's 4,096-bit limit.
 
-All five candidates share the read of a bin, so the refinement takes the same 1,030 cycles as
-it did with three. The neighbour copy adds its four cosine values, and its four sine values, in
-the lookup stage and multiplies each sum once. That keeps it at two multipliers, but puts two
-adder levels after the table lookup, a path that has not been timed.
+All five candidates share the read of a bin, so the refinement takes the same 1,030 cycles as it
+did with three. Each candidate and the neighbour copy register their own copy of the read data,
+which keeps the fanout of the buffer output low. Copies of one value in plain registers are
+merged by synthesis, so the six copies differ in polarity and in what they load while no bin is
+read. Without that, the neighbour check would compare sums built from one register. The
+neighbour copy adds its four cosine values, and its four sine values, in the lookup stage and
+multiplies each sum once. Every product is formed as two partial products, the unsigned low 16
+bits of ``Yc`` and its signed high 15 bits times the table value, and the difference stage joins
+the halves. This keeps each multiplier to 17 x 18 or 17 x 20 bits in one cycle. The stages
+before the accumulators load in every cycle, and only the accumulators follow the valid flags.
 
 ``lh_of_result`` picks ``n*`` in two cycles. The first compares ``nc - 2`` with ``nc - 1`` and
 ``nc`` with ``nc + 1``. The second takes the better of the two winners and then compares it
@@ -113,7 +121,7 @@ two sides do not share that register. The table lists the register groups.
    * - Refinement: the same for ``nc - 2``, ``nc - 1``, ``nc + 1`` and ``nc + 2``, and the
        neighbour copy
      - neighbour check
-   * - Refinement shared registers (read data, bin weight, context copy)
+   * - Refinement shared registers (bin weight, context copy)
      - neighbour check and linear check, or second result for the context
    * - Result arithmetic, all registers
      - second result, run on the same unit at another time
@@ -160,8 +168,8 @@ The cost of each check, from the RTL:
    * - Second peak search
      - a second ``lh_of_peak``
    * - Neighbour check
-     - four phase accumulators, eight table lookups, two 31 x 20 multipliers, a 62-bit
-       accumulator and a four-input 62-bit adder with a compare
+     - four phase accumulators, eight table lookups, two 31 x 20 products (as four partial
+       products), a 62-bit accumulator and a four-input 62-bit adder with a compare
    * - Second result
      - no second unit, about 74 cycles per pass and a 76-bit copy of the first result
    * - Linear check
@@ -170,7 +178,7 @@ The cost of each check, from the RTL:
      - a four-entry FIFO
 
 We chose the repeated run for the result arithmetic because the pass leaves time for it. The
-refinement and the checks take 1,176 cycles of the 2,421 that a pass occupies the transform, and
+refinement and the checks take 1,176 cycles of the 2,425 that a pass occupies the transform, and
 the check buffer is released as soon as the refinement has read it. ``SUMX`` cannot be repeated
 this way because ``X`` is not kept, and the neighbour sums cannot because a second read of the
 check buffer would hold it past the start of the product two passes later. Those two are second

@@ -23,6 +23,8 @@ module lh_fft_delay
     localparam int unsigned AddrW = $clog2(Depth);
     logic [AddrW-1:0] ptr_q;
     logic [AddrW-1:0] rd_addr;
+    logic [Width-1:0] rd_data;
+    logic [Width-1:0] out_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -32,7 +34,9 @@ module lh_fft_delay
       end
     end
 
-    assign rd_addr = ptr_q + 1'b1;
+    // The macro delivers Depth - 1 cycles of delay and an output register the last one, because
+    // the macro's clock-to-output delay leaves too little of the cycle for the butterfly.
+    assign rd_addr = ptr_q + AddrW'(2);
 
     lh_ram_2p #(
         .Depth(Depth),
@@ -44,8 +48,14 @@ module lh_fft_delay
         .wr_data_i(in_i),
         .rd_en_i(1'b1),
         .rd_addr_i(rd_addr),
-        .rd_data_o(out_o)
+        .rd_data_o(rd_data)
     );
+
+    always_ff @(posedge clk_i) begin
+      out_q <= rd_data;
+    end
+
+    assign out_o = out_q;
 
     `LH_ASSERT(DelayPow2, (1 << AddrW) == Depth, clk_i, rst_ni)
   end else begin : g_shift

@@ -33,6 +33,7 @@ module lh_fft_input
 
   in_state_e state_q;
   logic [FftLogN-1:0] count_q;
+  logic live_q;  // low in reset and in the first cycle after it
   logic waiting_q;  // a forward frame is not yet complete in the split
   logic [1:0] held_q;  // forward frames holding a reorder buffer
   logic fwd_start;
@@ -46,22 +47,24 @@ module lh_fft_input
   // must be complete in its reorder buffer, which keeps forward and inverse frames taking
   // turns at the input. One of the two reorder buffers must be free: it then stays free until
   // this frame writes it, however long the filter holds the split.
-  assign fwd_start = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
-      !waiting_q && (held_q < 2'd2);
+  assign fwd_start = live_q && (state_q == InIdle) && win_valid_i && !inv_full_i &&
+      !inv_started_i && !waiting_q && (held_q < 2'd2);
   assign buffer_wait = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
       !waiting_q && (held_q == 2'd2);
-  assign win_ready_o = rst_ni && (fwd_start || (state_q == InForward));
+  assign win_ready_o = fwd_start || (state_q == InForward);
   assign take = win_valid_i && win_ready_o;
   assign inv_read_o = (state_q == InIdle) && inv_full_i;
   assign inv_last = inv_tag_i.valid && (inv_tag_i.idx == FftLogN'(FftN - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q    <= 1'b0;
       state_q   <= InIdle;
       count_q   <= '0;
       waiting_q <= 1'b0;
       held_q    <= '0;
     end else begin
+      live_q <= 1'b1;
       unique case (state_q)
         InIdle: begin
           if (inv_read_o) state_q <= InInverse;

@@ -55,51 +55,53 @@ module lh_fft_isplit
   logic signed [ExpW-1:0] zi_exp_q;
   logic [PassIdW-1:0] id_q;
   logic closed_q;  // every beat of the frame taken
+  logic beat_last_q;  // beat_q is at the last beat, kept in a flop for the handshake
 
-  assign ybin_ready_o = rst_ni && (state_q == BufFill) && !closed_q &&
-      !(pending_q && beat_q == BeatW'(NumBins - 1));
+  logic live_q;  // low in reset and in the first cycle after it
+
+  assign ybin_ready_o = live_q && (state_q == BufFill) && !closed_q && !(pending_q && beat_last_q);
   assign take = ybin_valid_i && ybin_ready_o;
   assign cur = '{re: ybin_i.re, im: ybin_i.im};
   assign started_o = (state_q == BufFill) && (closed_q || beat_q != '0);
   assign full_o = (state_q == BufFull);
 
+  // The pair is selected by flops alone, and only the emit flag waits for the handshake.
+  assign emit = pending_q || (take && (beat_last_q || beat_q[0]));
+
   always_comb begin
-    emit = 1'b0;
-    emit_a = cur;
-    emit_b = held_q;
-    emit_bin = '0;
     if (pending_q) begin
-      emit = 1'b1;
-      emit_a = pending_a_q;
-      emit_b = pending_b_q;
+      emit_a   = pending_a_q;
+      emit_b   = pending_b_q;
       emit_bin = pending_bin_q;
-    end else if (take && beat_q == BeatW'(NumBins - 1)) begin
-      emit = 1'b1;
-      emit_a = cur;
-      emit_b = cur;
+    end else if (beat_last_q) begin
+      emit_a   = cur;
+      emit_b   = cur;
       emit_bin = FftLogN'(FftN / 2);
-    end else if (take && beat_q[0]) begin
-      emit = 1'b1;
-      emit_a = held_q;
-      emit_b = cur;
+    end else begin
+      emit_a   = held_q;
+      emit_b   = cur;
       emit_bin = FftLogN'(beat_q >> 1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q <= 1'b0;
       beat_q <= '0;
+      beat_last_q <= 1'b0;
       closed_q <= 1'b0;
       pending_q <= 1'b0;
       pending_bin_q <= '0;
       zi_exp_q <= '0;
       id_q <= '0;
     end else begin
+      live_q <= 1'b1;
       pending_q <= 1'b0;
-      if (take && beat_q == BeatW'(NumBins - 1)) closed_q <= 1'b1;
+      if (take && beat_last_q) closed_q <= 1'b1;
       if (state_q == BufFull) closed_q <= 1'b0;
       if (take) begin
-        beat_q <= (beat_q == BeatW'(NumBins - 1)) ? '0 : beat_q + 1'b1;
+        beat_q <= beat_last_q ? '0 : beat_q + 1'b1;
+        beat_last_q <= (beat_q == BeatW'(NumBins - 2));
         if (beat_q == '0) begin
           zi_exp_q <= ybin_i.exp - ExpW'(1);
           id_q <= ybin_i.id;
@@ -112,9 +114,11 @@ module lh_fft_isplit
     end
   end
 
+  // The pair registers load on the beat parity alone and keep the value of the taken beat,
+  // since the parity changes only with a take.
   always_ff @(posedge clk_i) begin
-    if (take && !beat_q[0]) held_q <= cur;
-    if (take && beat_q[0]) begin
+    if (!beat_q[0]) held_q <= cur;
+    if (beat_q[0]) begin
       pending_a_q <= cur;
       pending_b_q <= held_q;
     end
@@ -124,14 +128,16 @@ module lh_fft_isplit
       YbinOrder,
       take |-> (ybin_i.bin == (beat_q[0] ? BinW'(FftN - 32'(beat_q >> 1)) : BinW'(beat_q >> 1))),
       clk_i, rst_ni)
+  `LH_ASSERT(BeatLast, beat_last_q == (beat_q == BeatW'(NumBins - 1)), clk_i, rst_ni)
   `LH_ASSERT(YbinOneEmit, !(pending_q && take && beat_q[0]), clk_i, rst_ni)
   `LH_ASSERT(YbinLast, take |-> (ybin_i.last == (beat_q == BeatW'(NumBins - 1))), clk_i, rst_ni)
   `LH_ASSERT(YbinFrameId, (take && beat_q != '0) |-> (ybin_i.id == id_q), clk_i, rst_ni)
 
   // ARITHMETIC
   // A = Ya + conj(Yb), B = Ya - conj(Yb), Q = B conj(W), Zi = A + j Q
-  logic emit1_q, emit2_q, emit3_q, emit4_q;
-  logic [FftLogN-1:0] bin1_q, bin2_q, bin3_q, bin4_q;
+  logic emit0_q, emit1_q, emit2_q, emit3_q, emit4_q;
+  y_t emit_a0_q, emit_b0_q;
+  logic [FftLogN-1:0] bin0_q, bin1_q, bin2_q, bin3_q, bin4_q;
   logic signed [AW-1:0] a1_re_q, a1_im_q, b_re_q, b_im_q, a2_re_q, a2_im_q, a3_re_q, a3_im_q;
   logic signed [AW:0] b_sum_q;
   logic signed [TwW-1:0] cos_w, sin_w;
@@ -142,12 +148,14 @@ module lh_fft_isplit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      emit0_q <= 1'b0;
       emit1_q <= 1'b0;
       emit2_q <= 1'b0;
       emit3_q <= 1'b0;
       emit4_q <= 1'b0;
     end else begin
-      emit1_q <= emit;
+      emit0_q <= emit;
+      emit1_q <= emit0_q;
       emit2_q <= emit1_q;
       emit3_q <= emit2_q;
       emit4_q <= emit3_q;
@@ -155,19 +163,25 @@ module lh_fft_isplit
   end
 
   // Q = B (c + j s) from three products: c (Bre + Bim), Bim (c + s) and Bre (c - s).
-  assign cos_w = tw_cos(11'(emit_bin));
-  assign sin_w = tw_sin(11'(emit_bin));
+  // The pair and its bin are registered before the table lookup, because the input handshake
+  // selects them.
+  assign cos_w = tw_cos(11'(bin0_q));
+  assign sin_w = tw_sin(11'(bin0_q));
   assign q_re_sum = SumW'(common_q) - SumW'(re_part_q);
   assign q_im_sum = SumW'(common_q) - SumW'(im_part_q);
 
   always_ff @(posedge clk_i) begin
-    bin1_q <= emit_bin;
-    a1_re_q <= AW'(emit_a.re) + AW'(emit_b.re);
-    a1_im_q <= AW'(emit_a.im) - AW'(emit_b.im);
-    b_re_q <= AW'(emit_a.re) - AW'(emit_b.re);
-    b_im_q <= AW'(emit_a.im) + AW'(emit_b.im);
-    b_sum_q <= (AW + 1)'(emit_a.re) - (AW + 1)'(emit_b.re) + (AW + 1)'(emit_a.im) +
-        (AW + 1)'(emit_b.im);
+    bin0_q <= emit_bin;
+    emit_a0_q <= emit_a;
+    emit_b0_q <= emit_b;
+
+    bin1_q <= bin0_q;
+    a1_re_q <= AW'(emit_a0_q.re) + AW'(emit_b0_q.re);
+    a1_im_q <= AW'(emit_a0_q.im) - AW'(emit_b0_q.im);
+    b_re_q <= AW'(emit_a0_q.re) - AW'(emit_b0_q.re);
+    b_im_q <= AW'(emit_a0_q.im) + AW'(emit_b0_q.im);
+    b_sum_q <= (AW + 1)'(emit_a0_q.re) - (AW + 1)'(emit_b0_q.re) + (AW + 1)'(emit_a0_q.im) +
+        (AW + 1)'(emit_b0_q.im);
     cos_q <= cos_w;
     cos_plus_sin_q <= cos_w + sin_w;
     cos_minus_sin_q <= cos_w - sin_w;
@@ -256,27 +270,41 @@ module lh_fft_isplit
   end
 
   // READ OUT
-  // Real and imaginary parts are swapped on the way into the pipeline.
-  logic rd_valid_q;
-  logic [FftLogN-1:0] rd_idx_q;
+  // Real and imaginary parts are swapped on the way into the pipeline. The buffer output is
+  // registered before the shift, because the macro's clock-to-output delay takes about half the
+  // cycle.
+  logic rd_valid_q, word_valid_q;
+  logic [FftLogN-1:0] rd_idx_q, word_idx_q;
+  logic [WordW-1:0] word_q;
   logic signed [FftW-1:0] out_re_q, out_im_q;
   lh_fft_tag_t out_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_idx_q   <= '0;
-      out_tag_q  <= '0;
+      rd_valid_q   <= 1'b0;
+      rd_idx_q     <= '0;
+      word_valid_q <= 1'b0;
+      word_idx_q   <= '0;
+      out_tag_q    <= '0;
     end else begin
       rd_valid_q <= rd_en;
-      rd_idx_q   <= rd_addr_q;
-      out_tag_q  <= '{valid: rd_valid_q, inv: 1'b1, id: rd_id_q, idx: rd_idx_q, exp: rd_exp_q};
+      rd_idx_q <= rd_addr_q;
+      word_valid_q <= rd_valid_q;
+      word_idx_q <= rd_idx_q;
+      out_tag_q <= '{
+          valid: word_valid_q,
+          inv: 1'b1,
+          id: rd_id_q,
+          idx: word_idx_q,
+          exp: rd_exp_q
+      };
     end
   end
 
   always_ff @(posedge clk_i) begin
-    out_re_q <= norm_apply(HelpW'($signed(rd_word[ZiW-1:0])), shift_q);
-    out_im_q <= norm_apply(HelpW'($signed(rd_word[WordW-1:ZiW])), shift_q);
+    word_q   <= rd_word;
+    out_re_q <= norm_apply(HelpW'($signed(word_q[ZiW-1:0])), shift_q);
+    out_im_q <= norm_apply(HelpW'($signed(word_q[WordW-1:ZiW])), shift_q);
   end
 
   assign out_re_o  = out_re_q;

@@ -25,9 +25,9 @@ module lh_fft_split
   localparam int unsigned Slots = NumBins;
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned PairW = FftLogN;
-  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoDepth = 9;  // two above the pipeline depth, for full rate
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
-  localparam int unsigned PipeDepth = 6;  // issue to FIFO push
+  localparam int unsigned PipeDepth = 7;  // issue to FIFO push
   localparam int unsigned AlignMax = 31;
   localparam int unsigned FW = FftW + 1;  // Fe and Fo
   localparam int unsigned ProdW = FW + TwW + 1;
@@ -175,13 +175,22 @@ module lh_fft_split
       .rd_data_o(rd1_word)
   );
 
-  // ALIGN
-  slot_t s1_q, s2_q;
+  // READ DATA
+  // The bank outputs are registered before the alignment, because the macros' clock-to-output
+  // delay takes about half the cycle.
+  slot_t s1_q, sr_q, s2_q;
   logic [PairW-1:0] s1_pair_q;
+  bin_word_t k_word_q, m_word_q;
+
+  always_ff @(posedge clk_i) begin
+    k_word_q <= (s1_pair_q == PairW'(BankDepth)) ? rd1_word : rd0_word;
+    m_word_q <= (s1_pair_q == '0) ? rd0_word : rd1_word;
+  end
+
+  // ALIGN
   logic signed [ExpW-1:0] align_exp;
   out_slot_t s3_q, s4_q, s5_q, s6_q;
   logic signed [FftW-1:0] zk_re_q, zk_im_q, zm_re_q, zm_im_q;
-  bin_word_t k_word, m_word;
 
   function automatic logic signed [FftW-1:0] align(input logic signed [FftW-1:0] v,
                                                    input logic signed [ExpW-1:0] e);
@@ -192,16 +201,14 @@ module lh_fft_split
     return FftW'(rhe_var(HelpW'(v), sh));
   endfunction
 
-  assign align_exp = buffer_exp_q[s1_q.buffer];
-  assign k_word = (s1_pair_q == PairW'(BankDepth)) ? rd1_word : rd0_word;
-  assign m_word = (s1_pair_q == '0) ? rd0_word : rd1_word;
+  assign align_exp = buffer_exp_q[sr_q.buffer];
 
   always_ff @(posedge clk_i) begin
-    if (s1_q.valid && s1_q.even) begin
-      zk_re_q <= align(k_word.re, k_word.exp);
-      zk_im_q <= align(k_word.im, k_word.exp);
-      zm_re_q <= align(m_word.re, m_word.exp);
-      zm_im_q <= align(m_word.im, m_word.exp);
+    if (sr_q.valid && sr_q.even) begin
+      zk_re_q <= align(k_word_q.re, k_word_q.exp);
+      zk_im_q <= align(k_word_q.im, k_word_q.exp);
+      zm_re_q <= align(m_word_q.re, m_word_q.exp);
+      zm_im_q <= align(m_word_q.im, m_word_q.exp);
     end
   end
 
@@ -209,16 +216,19 @@ module lh_fft_split
   logic signed [FftW-1:0] a_re, a_im, b_re, b_im;
   logic signed [FW-1:0] fe_re_q, fe_im_q, fo_re_q, fo_im_q;
   logic signed [FW:0] fo_sum_q;
-  logic signed [TwW-1:0] cos_w, sin_w;
+  logic signed [TwW-1:0] cos_r_q, sin_r_q;
   logic signed [TwW-1:0] cos_q, cos_plus_sin_q, cos_minus_sin_q;
 
-  assign a_re  = s2_q.even ? zk_re_q : zm_re_q;
-  assign a_im  = s2_q.even ? zk_im_q : zm_im_q;
-  assign b_re  = s2_q.even ? zm_re_q : zk_re_q;
-  assign b_im  = s2_q.even ? zm_im_q : zk_im_q;
+  assign a_re = s2_q.even ? zk_re_q : zm_re_q;
+  assign a_im = s2_q.even ? zk_im_q : zm_im_q;
+  assign b_re = s2_q.even ? zm_re_q : zk_re_q;
+  assign b_im = s2_q.even ? zm_im_q : zk_im_q;
 
-  assign cos_w = tw_cos(11'(s2_q.bin));
-  assign sin_w = tw_sin(11'(s2_q.bin));
+  // The table is read a stage ahead of its sums, from the bin of the read data stage.
+  always_ff @(posedge clk_i) begin
+    cos_r_q <= tw_cos(11'(sr_q.bin));
+    sin_r_q <= tw_sin(11'(sr_q.bin));
+  end
 
   always_ff @(posedge clk_i) begin
     fe_re_q <= FW'(a_re) + FW'(b_re);
@@ -226,9 +236,9 @@ module lh_fft_split
     fo_re_q <= FW'(a_re) - FW'(b_re);
     fo_im_q <= FW'(a_im) + FW'(b_im);
     fo_sum_q <= (FW + 1)'(a_re) - (FW + 1)'(b_re) + (FW + 1)'(a_im) + (FW + 1)'(b_im);
-    cos_q <= cos_w;
-    cos_plus_sin_q <= cos_w + sin_w;
-    cos_minus_sin_q <= cos_w - sin_w;
+    cos_q <= cos_r_q;
+    cos_plus_sin_q <= cos_r_q + sin_r_q;
+    cos_minus_sin_q <= cos_r_q - sin_r_q;
   end
 
   // TWIDDLE
@@ -261,6 +271,7 @@ module lh_fft_split
     if (!rst_ni) begin
       s1_q <= '0;
       s1_pair_q <= '0;
+      sr_q <= '0;
       s2_q <= '0;
       s3_q <= '0;
       s4_q <= '0;
@@ -269,7 +280,8 @@ module lh_fft_split
     end else begin
       s1_q <= issue_slot;
       s1_pair_q <= issue_pair;
-      s2_q <= s1_q;
+      sr_q <= s1_q;
+      s2_q <= sr_q;
       s3_q <= '{valid: s2_q.valid, buffer: s2_q.buffer, bin: s2_q.bin, last: s2_q.last};
       s4_q <= s3_q;
       s5_q <= s4_q;

@@ -30,6 +30,8 @@ module lh_fft_twiddle
   logic [1:0] quarter;
   logic [1:0] factor;
   logic [10:0] angle;
+  logic [10:0] angle_q;
+  logic signed [InW-1:0] in_re_q, in_im_q;
   logic signed [TwW-1:0] cos_w, sin_w;
 
   logic signed [InW-1:0] a_re_q, a_im_q;
@@ -38,7 +40,7 @@ module lh_fft_twiddle
   logic signed [ProdW-1:0] common_q, re_part_q, im_part_q;
   logic signed [SumW-1:0] sum_re, sum_im;
   logic signed [OutW-1:0] out_re_q, out_im_q;
-  lh_fft_tag_t tag_q[3];
+  lh_fft_tag_t tag_q[4];
 
   // ANGLE
   // Quarters 0 to 3 take factors 0, 2, 1 and 3, so bit-reversing the quarter number gives f.
@@ -46,15 +48,23 @@ module lh_fft_twiddle
   assign quarter = in_tag_i.idx[QuarterW+1:QuarterW];
   assign factor = {quarter[0], quarter[1]};
   assign angle = 11'(32'(pos) * 32'(factor) * Step);
-  assign cos_w = tw_cos(angle);
-  assign sin_w = tw_sin(angle);
+
+  // The angle is registered before the table, because the tag that selects it arrives late.
+  always_ff @(posedge clk_i) begin
+    angle_q <= angle;
+    in_re_q <= in_re_i;
+    in_im_q <= in_im_i;
+  end
+
+  assign cos_w = tw_cos(angle_q);
+  assign sin_w = tw_sin(angle_q);
 
   // TABLE
   // |c| + |s| stays below 2^17, so c + s and c - s fit the twiddle width.
   always_ff @(posedge clk_i) begin
-    a_re_q <= in_re_i;
-    a_im_q <= in_im_i;
-    a_sum_q <= (InW + 1)'(in_re_i) + (InW + 1)'(in_im_i);
+    a_re_q <= in_re_q;
+    a_im_q <= in_im_q;
+    a_sum_q <= (InW + 1)'(in_re_q) + (InW + 1)'(in_im_q);
     cos_q <= cos_w;
     cos_plus_sin_q <= cos_w + sin_w;
     cos_minus_sin_q <= cos_w - sin_w;
@@ -85,11 +95,12 @@ module lh_fft_twiddle
       tag_q[0] <= in_tag_i;
       tag_q[1] <= tag_q[0];
       tag_q[2] <= tag_q[1];
+      tag_q[3] <= tag_q[2];
     end
   end
 
   assign out_re_o  = out_re_q;
   assign out_im_o  = out_im_q;
-  assign out_tag_o = tag_q[2];
+  assign out_tag_o = tag_q[3];
 
 endmodule

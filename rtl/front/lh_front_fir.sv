@@ -108,6 +108,34 @@ module lh_front_fir
     tap_q <= fir_tap_i[tap_index];
   end
 
+  // DATA STAGE
+  // The history macro's read data is registered before the multipliers, because its
+  // clock-to-output delay leaves too little of the cycle for a full product.
+  logic data_valid_q;
+  logic data_first_q;
+  logic data_last_q;
+  logic [PairW-1:0] data_pair_q;
+  logic signed [FirTapW-1:0] data_tap_q;
+  logic signed [DecW-1:0] d_even_q;
+  logic signed [DecW-1:0] d_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q <= 1'b0;
+    end else begin
+      data_valid_q <= rd_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    data_first_q <= rd_first_q;
+    data_last_q <= rd_last_q;
+    data_pair_q <= rd_pair_q;
+    data_tap_q <= tap_q;
+    d_even_q <= ram_rdata[DecW-1:0];
+    d_odd_q <= ram_rdata[HistW-1:DecW];
+  end
+
   // MULTIPLY STAGE
   logic mul_valid_q;
   logic mul_first_q;
@@ -115,26 +143,21 @@ module lh_front_fir
   logic [PairW-1:0] mul_pair_q;
   logic signed [ProdW-1:0] prod_even_q;
   logic signed [ProdW-1:0] prod_odd_q;
-  logic signed [DecW-1:0] d_even;
-  logic signed [DecW-1:0] d_odd;
-
-  assign d_even = ram_rdata[DecW-1:0];
-  assign d_odd  = ram_rdata[HistW-1:DecW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_q <= 1'b0;
     end else begin
-      mul_valid_q <= rd_valid_q;
+      mul_valid_q <= data_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mul_first_q <= rd_first_q;
-    mul_last_q  <= rd_last_q;
-    mul_pair_q  <= rd_pair_q;
-    prod_even_q <= d_even * tap_q;
-    prod_odd_q  <= d_odd * tap_q;
+    mul_first_q <= data_first_q;
+    mul_last_q  <= data_last_q;
+    mul_pair_q  <= data_pair_q;
+    prod_even_q <= d_even_q * data_tap_q;
+    prod_odd_q  <= d_odd_q * data_tap_q;
   end
 
   // ACCUMULATE STAGE

@@ -203,13 +203,22 @@ module lh_of_product
   logic signed [HW-1:0] h_re_q, h_im_q;
   logic [InvJW-1:0] inv_j1_q;
   meta_t m1_q;
-  logic signed [XW-1:0] xc_re_q, xc_im_q;
+  logic signed [XW-1:0] xc_re_q, xc_im_q;  // check copy, stored inverted
   logic signed [HW-1:0] hc_re_q, hc_im_q;
   logic [InvJW-1:0] inv_jc1_q;
-  meta_c_t mc1_q;
+  logic signed [XW-1:0] xc_re, xc_im;
+  logic signed [HW-1:0] hc_re, hc_im;
+  meta_c_t  mc1_q;
   lh_coef_t coef;
 
-  assign coef = lh_coef_t'(coef_i);
+  assign coef  = lh_coef_t'(coef_i);
+
+  // The check copy is stored inverted. Plain copies of the same operands would be merged by
+  // synthesis, and the product check would then compare one register with itself.
+  assign xc_re = ~xc_re_q;
+  assign xc_im = ~xc_im_q;
+  assign hc_re = ~hc_re_q;
+  assign hc_im = ~hc_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,29 +236,29 @@ module lh_of_product
     end
   end
 
+  // The operand registers load in every cycle and v1_q marks a taken bin, which keeps the
+  // handshake off their enables.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      x_re_q <= xbin_i.re;
-      x_im_q <= xbin_i.im;
-      h_re_q <= first_q ? '0 : coef.h_re;
-      h_im_q <= first_q ? '0 : coef.h_im;
-      inv_j1_q <= first_q ? '0 : coef.inv_j;
-      m1_q.id <= xbin_i.id;
-      m1_q.last <= xbin_i.last;
-      m1_q.bin <= xbin_i.bin;
-      m1_q.buffer <= wr_buf_q;
-      m1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
-      m1_q.yexp <= ExpW'(yexp_wide);
-      xc_re_q <= xbin_i.re;
-      xc_im_q <= xbin_i.im;
-      hc_re_q <= first_q ? '0 : coef.h_re;
-      hc_im_q <= first_q ? '0 : coef.h_im;
-      inv_jc1_q <= first_q ? '0 : coef.inv_j;
-      mc1_q.last <= xbin_i.last;
-      mc1_q.bin <= xbin_i.bin;
-      mc1_q.buffer <= wr_buf_q;
-      mc1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
-    end
+    x_re_q <= xbin_i.re;
+    x_im_q <= xbin_i.im;
+    h_re_q <= first_q ? '0 : coef.h_re;
+    h_im_q <= first_q ? '0 : coef.h_im;
+    inv_j1_q <= first_q ? '0 : coef.inv_j;
+    m1_q.id <= xbin_i.id;
+    m1_q.last <= xbin_i.last;
+    m1_q.bin <= xbin_i.bin;
+    m1_q.buffer <= wr_buf_q;
+    m1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
+    m1_q.yexp <= ExpW'(yexp_wide);
+    xc_re_q <= ~xbin_i.re;
+    xc_im_q <= ~xbin_i.im;
+    hc_re_q <= first_q ? '1 : ~coef.h_re;
+    hc_im_q <= first_q ? '1 : ~coef.h_im;
+    inv_jc1_q <= first_q ? '1 : ~coef.inv_j;
+    mc1_q.last <= xbin_i.last;
+    mc1_q.bin <= xbin_i.bin;
+    mc1_q.buffer <= wr_buf_q;
+    mc1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
   end
 
   // STAGE 2 PRODUCTS
@@ -272,13 +281,13 @@ module lh_of_product
       sq_im_q <= x_im_q * x_im_q;
       inv_j2_q <= inv_j1_q;
       m2_q <= m1_q;
-      prc_rr_q <= xc_re_q * hc_re_q;
-      prc_ii_q <= xc_im_q * hc_im_q;
-      prc_ri_q <= xc_re_q * hc_im_q;
-      prc_ir_q <= xc_im_q * hc_re_q;
-      sqc_re_q <= xc_re_q * xc_re_q;
-      sqc_im_q <= xc_im_q * xc_im_q;
-      inv_jc2_q <= inv_jc1_q;
+      prc_rr_q <= xc_re * hc_re;
+      prc_ii_q <= xc_im * hc_im;
+      prc_ri_q <= xc_re * hc_im;
+      prc_ir_q <= xc_im * hc_re;
+      sqc_re_q <= xc_re * xc_re;
+      sqc_im_q <= xc_im * xc_im;
+      inv_jc2_q <= ~inv_jc1_q;
       mc2_q <= mc1_q;
     end
   end

@@ -26,15 +26,23 @@ module lh_of_refine
 );
 
   localparam int unsigned PhaseW = $clog2(CosPoints);
-  localparam int unsigned ProdW = YcW + CosValW;
+  localparam int unsigned TrigW = CosValW + 1;  // table value times the bin weight
+  localparam int unsigned ProdW = YcW + TrigW;
   localparam int unsigned TermDiffW = ProdW + 1;
+  localparam int unsigned LowW = 16;  // Yc bits of the unsigned low partial product
+  localparam int unsigned HighW = YcW - LowW;
+  localparam int unsigned LowProdW = LowW + 1 + TrigW;
+  localparam int unsigned HighProdW = HighW + TrigW;
   localparam int unsigned NumNeighbour = NumCand - 1;
   localparam int unsigned DupTrigW = CosValW + 2;  // sum of four table values
-  localparam int unsigned DupProdW = YcW + DupTrigW;
+  localparam int unsigned DupWTrigW = DupTrigW + 1;  // that sum times the bin weight
+  localparam int unsigned DupProdW = YcW + DupWTrigW;
   localparam int unsigned DupDiffW = DupProdW + 1;
+  localparam int unsigned DupLowProdW = LowW + 1 + DupWTrigW;
+  localparam int unsigned DupHighProdW = HighW + DupWTrigW;
   localparam int NeighbourOffset[NumNeighbour] = '{-2, -1, 1, 2};
 
-  typedef logic signed [CosValW-1:0] trig_t;
+  typedef logic signed [TrigW-1:0] trig_t;
 
   typedef enum logic [2:0] {
     Idle,
@@ -145,6 +153,8 @@ module lh_of_refine
   assign rd_addr_o = bin_q[BufAddrW-1:0];
 
   // STAGE 1 READ AND FOLD
+  // Stages 1 to 4 load every cycle without an enable, because their valid flags go to over a
+  // thousand register bits. Only the accumulators follow the flags.
   cos_fold_t cos_fold1_q[NumCand];
   cos_fold_t sin_fold1_q[NumCand];
   logic twice1_q;
@@ -167,28 +177,35 @@ module lh_of_refine
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
-      for (int j = 0; j < NumCand; j++) begin
-        cos_fold1_q[j] <= cos_fold(phase_q[j]);
-        sin_fold1_q[j] <= cos_fold(phase_q[j] - PhaseW'(CosQuarter));
-      end
-      twice1_q <= (bin_q != BinW'(FftN));
-      for (int j = 0; j < NumNeighbour; j++) begin
-        dup_cos_fold1_q[j] <= cos_fold(dup_phase_q[j]);
-        dup_sin_fold1_q[j] <= cos_fold(dup_phase_q[j] - PhaseW'(CosQuarter));
-      end
-      dup_twice1_q <= (bin_q != BinW'(FftN));
+    for (int j = 0; j < NumCand; j++) begin
+      cos_fold1_q[j] <= cos_fold(phase_q[j]);
+      sin_fold1_q[j] <= cos_fold(phase_q[j] - PhaseW'(CosQuarter));
     end
+    twice1_q <= (bin_q != BinW'(FftN));
+    for (int j = 0; j < NumNeighbour; j++) begin
+      dup_cos_fold1_q[j] <= cos_fold(dup_phase_q[j]);
+      dup_sin_fold1_q[j] <= cos_fold(dup_phase_q[j] - PhaseW'(CosQuarter));
+    end
+    dup_twice1_q <= (bin_q != BinW'(FftN));
   end
 
   // STAGE 2 TABLE LOOKUP
-  logic signed [YcW-1:0] yc_re2_q, yc_im2_q;
+  // Every candidate and the neighbour copy (the last) register their own copy of Yc, which keeps
+  // the fanout of the read data low and the two computations apart. The copies differ in
+  // polarity and in what they load outside a read, so synthesis cannot merge them.
+  localparam int unsigned NumCopies = NumCand + 1;
+  localparam bit CopyInvert[NumCopies] = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1};
+  localparam bit CopyIdleFill[NumCopies] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1};
+  localparam bit CopyIdleOnes[NumCopies] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
+
+  logic [YcW-1:0] yc_re2_q[NumCopies];  // stored form, decoded below
+  logic [YcW-1:0] yc_im2_q[NumCopies];
+  logic signed [YcW-1:0] yc_re2[NumCopies];
+  logic signed [YcW-1:0] yc_im2[NumCopies];
   trig_t cos2_q[NumCand];
   trig_t sin2_q[NumCand];
-  logic twice2_q;
-  logic signed [YcW-1:0] dup_re2_q, dup_im2_q;
-  logic signed [DupTrigW-1:0] dup_cos2_q, dup_sin2_q;
-  logic dup_twice2_q;
+  logic signed [YcW-1:0] dup_re2, dup_im2;
+  logic signed [DupWTrigW-1:0] dup_cos2_q, dup_sin2_q;
   logic signed [DupTrigW-1:0] dup_cos_sum, dup_sin_sum;
   logic perr_q;
   logic rd_perr;
@@ -215,57 +232,68 @@ module lh_of_refine
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (v1_q) begin
-      yc_re2_q <= rd_data_i.re;
-      yc_im2_q <= rd_data_i.im;
-      for (int j = 0; j < NumCand; j++) begin
-        cos2_q[j] <= cos_folded(cos_fold1_q[j]);
-        sin2_q[j] <= cos_folded(sin_fold1_q[j]);
-      end
-      twice2_q <= twice1_q;
-      dup_re2_q <= rd_data_i.re;
-      dup_im2_q <= rd_data_i.im;
-      dup_cos2_q <= dup_cos_sum;
-      dup_sin2_q <= dup_sin_sum;
-      dup_twice2_q <= dup_twice1_q;
-    end
+  function automatic logic [YcW-1:0] copy_load(input logic [2:0] copy, input logic [YcW-1:0] word,
+                                               input logic valid);
+    if (!valid && CopyIdleFill[copy]) return CopyIdleOnes[copy] ? '1 : '0;
+    return CopyInvert[copy] ? ~word : word;
+  endfunction
+
+  for (genvar j = 0; j < NumCopies; j++) begin : g_copy
+    assign yc_re2[j] = CopyInvert[j] ? ~yc_re2_q[j] : yc_re2_q[j];
+    assign yc_im2[j] = CopyInvert[j] ? ~yc_im2_q[j] : yc_im2_q[j];
   end
 
-  // STAGE 3 PRODUCTS
-  logic signed [ProdW-1:0] prod_c3_q[NumCand];
-  logic signed [ProdW-1:0] prod_s3_q[NumCand];
-  logic twice3_q;
-  logic signed [DupProdW-1:0] dup_c3_q, dup_s3_q;
-  logic dup_twice3_q;
+  assign dup_re2 = yc_re2[NumCand];
+  assign dup_im2 = yc_im2[NumCand];
+
+  // The bin weight w[k] is applied to the table values here, which keeps it off the
+  // accumulators.
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumCopies; j++) begin
+      yc_re2_q[j] <= copy_load(3'(j), rd_data_i.re, v1_q);
+      yc_im2_q[j] <= copy_load(3'(j), rd_data_i.im, v1_q);
+    end
+    for (int j = 0; j < NumCand; j++) begin
+      cos2_q[j] <= TrigW'(cos_folded(cos_fold1_q[j])) <<< twice1_q;
+      sin2_q[j] <= TrigW'(cos_folded(sin_fold1_q[j])) <<< twice1_q;
+    end
+    dup_cos2_q <= DupWTrigW'(dup_cos_sum) <<< dup_twice1_q;
+    dup_sin2_q <= DupWTrigW'(dup_sin_sum) <<< dup_twice1_q;
+  end
+
+  // STAGE 3 PARTIAL PRODUCTS
+  // Each product is split at bit 16 of Yc into a low product of the unsigned low bits and a
+  // high product of the signed high bits, and the halves are joined in the next stage.
+  logic signed [ LowProdW-1:0] low_c3_q [NumCand];
+  logic signed [ LowProdW-1:0] low_s3_q [NumCand];
+  logic signed [HighProdW-1:0] high_c3_q[NumCand];
+  logic signed [HighProdW-1:0] high_s3_q[NumCand];
+  logic signed [DupLowProdW-1:0] dup_low_c3_q, dup_low_s3_q;
+  logic signed [DupHighProdW-1:0] dup_high_c3_q, dup_high_s3_q;
 
   always_ff @(posedge clk_i) begin
-    if (v2_q) begin
-      dup_c3_q <= dup_re2_q * dup_cos2_q;
-      dup_s3_q <= dup_im2_q * dup_sin2_q;
-      dup_twice3_q <= dup_twice2_q;
-      for (int j = 0; j < NumCand; j++) begin
-        prod_c3_q[j] <= yc_re2_q * cos2_q[j];
-        prod_s3_q[j] <= yc_im2_q * sin2_q[j];
-      end
-      twice3_q <= twice2_q;
+    dup_low_c3_q  <= $signed({1'b0, dup_re2[LowW-1:0]}) * dup_cos2_q;
+    dup_low_s3_q  <= $signed({1'b0, dup_im2[LowW-1:0]}) * dup_sin2_q;
+    dup_high_c3_q <= $signed(dup_re2[YcW-1:LowW]) * dup_cos2_q;
+    dup_high_s3_q <= $signed(dup_im2[YcW-1:LowW]) * dup_sin2_q;
+    for (int j = 0; j < NumCand; j++) begin
+      low_c3_q[j]  <= $signed({1'b0, yc_re2[j][LowW-1:0]}) * cos2_q[j];
+      low_s3_q[j]  <= $signed({1'b0, yc_im2[j][LowW-1:0]}) * sin2_q[j];
+      high_c3_q[j] <= $signed(yc_re2[j][YcW-1:LowW]) * cos2_q[j];
+      high_s3_q[j] <= $signed(yc_im2[j][YcW-1:LowW]) * sin2_q[j];
     end
   end
 
   // STAGE 4 DIFFERENCE
   logic signed [TermDiffW-1:0] diff4_q[NumCand];
-  logic twice4_q;
   logic signed [DupDiffW-1:0] dup_diff4_q;
-  logic dup_twice4_q;
 
   always_ff @(posedge clk_i) begin
-    if (v3_q) begin
-      dup_diff4_q  <= DupDiffW'(dup_c3_q) - DupDiffW'(dup_s3_q);
-      dup_twice4_q <= dup_twice3_q;
-      for (int j = 0; j < NumCand; j++) begin
-        diff4_q[j] <= TermDiffW'(prod_c3_q[j]) - TermDiffW'(prod_s3_q[j]);
-      end
-      twice4_q <= twice3_q;
+    dup_diff4_q <= ((DupDiffW'(dup_high_c3_q) - DupDiffW'(dup_high_s3_q)) <<< LowW) +
+        (DupDiffW'(dup_low_c3_q) - DupDiffW'(dup_low_s3_q));
+    for (int j = 0; j < NumCand; j++) begin
+      diff4_q[j] <= ((TermDiffW'(high_c3_q[j]) - TermDiffW'(high_s3_q[j])) <<< LowW) +
+          (TermDiffW'(low_c3_q[j]) - TermDiffW'(low_s3_q[j]));
     end
   end
 
@@ -282,10 +310,9 @@ module lh_of_refine
       dup_sum_q <= '0;
     end else if (v4_q) begin
       for (int j = 0; j < NumCand; j++) begin
-        sum_q[j] <= sum_q[j] + (twice4_q ? (SW'(diff4_q[j]) <<< 1) : SW'(diff4_q[j]));
+        sum_q[j] <= sum_q[j] + SW'(diff4_q[j]);
       end
-      dup_sum_q <= dup_sum_q + (dup_twice4_q ? (NeighbourW'(dup_diff4_q) <<< 1) :
-          NeighbourW'(dup_diff4_q));
+      dup_sum_q <= dup_sum_q + NeighbourW'(dup_diff4_q);
     end
   end
 

@@ -362,9 +362,15 @@ module tb_fft;
       repeat (int'(ResetCycles)) @(negedge clk);
       rst_n = 1'b1;
       mid_reset = 1'b0;
+      // Ready comes from a flop, so the beat offered in the first cycle is taken in the second.
       @(posedge clk);
-      if (!win_ready) begin
-        $error("window beat in the first cycle after reset not taken");
+      if (win_ready) begin
+        $error("window port ready in the first cycle after reset");
+        errors++;
+      end
+      @(posedge clk);
+      if (!(win_valid && win_ready)) begin
+        $error("window beat offered in the first cycle after reset not taken in the second");
         errors++;
       end
     end

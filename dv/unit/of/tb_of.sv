@@ -430,7 +430,7 @@ module tb_of;
       "refinement S(nc - 1)",
       "refinement neighbour copy",
       "refinement phase of nc",
-      "refinement read data",
+      "refinement read data of nc - 1",
       "result arithmetic amplitude",
       "result output register",
       "first run copy of CHI2",
@@ -553,7 +553,7 @@ module tb_of;
           if (upset_group[p] == 17) dut.u_refine.sum_q[1][45] = !dut.u_refine.sum_q[1][45];
           if (upset_group[p] == 18) dut.u_refine.dup_sum_q[45] = !dut.u_refine.dup_sum_q[45];
           if (upset_group[p] == 19) dut.u_refine.phase_q[2][9] = !dut.u_refine.phase_q[2][9];
-          if (upset_group[p] == 20) dut.u_refine.yc_re2_q[28] = !dut.u_refine.yc_re2_q[28];
+          if (upset_group[p] == 20) dut.u_refine.yc_re2_q[1][28] = !dut.u_refine.yc_re2_q[1][28];
           if (upset_group[p] == 24) dut.u_refine.sum_q[0][45] = !dut.u_refine.sum_q[0][45];
           if (upset_group[p] == 25) dut.u_refine.sum_q[4][45] = !dut.u_refine.sum_q[4][45];
           upset_done[p] = 1'b1;

@@ -165,12 +165,19 @@ module lh_fft_energy
   logic fc1_ready_q;
   logic signed [ExpW-1:0] fc1_exp_q;
   logic fc1_bad_q;
+  logic fct_valid_q;  // tolerance stage
+  logic [PassIdW-1:0] fct_id_q;
+  logic fct_bad_q;
+  logic [FwdTolW-1:0] fct_tol_q;
+  logic [CmpW-1:0] fct_energy_q;
+  logic [CmpW-1:0] fct_lhs_q;
+  logic [5:0] fct_right_q;
   logic fc2_valid_q;
   logic [PassIdW-1:0] fc2_id_q;
   logic fc2_bad_q;
   logic signed [CmpW-1:0] fc2_lo_q, fc2_hi_q;
-  logic [CmpW-1:0] fc2_lhs_q;
-  logic [5:0] fc2_right_q;
+  logic [CmpW-1:0] fc2_quot_q;
+  logic fc2_rem_q;
   logic fc3_valid_q;
   logic [PassIdW-1:0] fc3_id_q;
   logic fc3_fail_q;
@@ -209,10 +216,11 @@ module lh_fft_energy
   assign fc_energy = CmpW'(fc1_sx_q) << FwdUnitShift;
 
   // lo 2^u <= lhs <= hi 2^u, compared as lo <= floor(lhs / 2^u) and ceil(lhs / 2^u) <= hi
-  assign fc_quot = fc2_lhs_q >> fc2_right_q;
-  assign fc_rem = |(fc2_lhs_q & ~({CmpW{1'b1}} << fc2_right_q));
-  assign fc_lower_ok = (fc2_lo_q <= $signed(fc_quot));
-  assign fc_upper_ok = ($signed(fc_quot + CmpW'(fc_rem)) <= fc2_hi_q);
+  // The quotient is formed beside the bounds, so the last stage only compares.
+  assign fc_quot = fct_lhs_q >> fct_right_q;
+  assign fc_rem = |(fct_lhs_q & ~({CmpW{1'b1}} << fct_right_q));
+  assign fc_lower_ok = (fc2_lo_q <= $signed(fc2_quot_q));
+  assign fc_upper_ok = ($signed(fc2_quot_q + CmpW'(fc2_rem_q)) <= fc2_hi_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,13 +232,20 @@ module lh_fft_energy
       fc1_ready_q <= 1'b0;
       fc1_exp_q   <= '0;
       fc1_bad_q   <= 1'b0;
+      fct_valid_q <= 1'b0;
+      fct_id_q    <= '0;
+      fct_bad_q   <= 1'b0;
+      fct_tol_q   <= '0;
+      fct_energy_q <= '0;
+      fct_lhs_q   <= '0;
+      fct_right_q <= '0;
       fc2_valid_q <= 1'b0;
       fc2_id_q    <= '0;
       fc2_bad_q   <= 1'b0;
       fc2_lo_q    <= '0;
       fc2_hi_q    <= '0;
-      fc2_lhs_q   <= '0;
-      fc2_right_q <= '0;
+      fc2_quot_q  <= '0;
+      fc2_rem_q   <= 1'b0;
       fc3_valid_q <= 1'b0;
       fc3_id_q    <= '0;
       fc3_fail_q  <= 1'b0;
@@ -246,14 +261,24 @@ module lh_fft_energy
         fc1_exp_q   <= ex;
         fc1_bad_q   <= ex_bad;
       end
-      fc2_valid_q <= fc1_valid_q;
+      // The tolerance is registered before the bounds, to split the shifts from the adds.
+      fct_valid_q <= fc1_valid_q;
       if (fc1_valid_q) begin
-        fc2_id_q    <= fc1_id_q;
-        fc2_bad_q   <= fc1_bad_q || !fc_range_ok || !fc1_ready_q;
-        fc2_lo_q    <= $signed(fc_energy) - $signed(CmpW'(fc_tol));
-        fc2_hi_q    <= $signed(fc_energy) + $signed(CmpW'(fc_tol));
-        fc2_lhs_q   <= CmpW'(fc1_sumx_q) << fc_left;
-        fc2_right_q <= fc_right;
+        fct_id_q     <= fc1_id_q;
+        fct_bad_q    <= fc1_bad_q || !fc_range_ok || !fc1_ready_q;
+        fct_tol_q    <= fc_tol;
+        fct_energy_q <= fc_energy;
+        fct_lhs_q    <= CmpW'(fc1_sumx_q) << fc_left;
+        fct_right_q  <= fc_right;
+      end
+      fc2_valid_q <= fct_valid_q;
+      if (fct_valid_q) begin
+        fc2_id_q   <= fct_id_q;
+        fc2_bad_q  <= fct_bad_q;
+        fc2_lo_q   <= $signed(fct_energy_q) - $signed(CmpW'(fct_tol_q));
+        fc2_hi_q   <= $signed(fct_energy_q) + $signed(CmpW'(fct_tol_q));
+        fc2_quot_q <= fc_quot;
+        fc2_rem_q  <= fc_rem;
       end
       fc3_valid_q <= fc2_valid_q;
       if (fc2_valid_q) begin
@@ -359,12 +384,13 @@ module lh_fft_energy
   logic [EoutW-1:0] o_term_q;
   logic ot_over_q;
   logic signed [ExpW-1:0] ot_exp_q;
-  logic [EoutW-1:0] eout_acc_q;
+  logic [EoutW-1:0] eout_acc_q;  // low bits of the exact sum
+  logic eout_carry_q;  // the exact sum has passed 2^EoutW, so the saturated sum is all ones
   logic eout_first_q;
   logic eout_over_q;
   logic signed [ExpW-1:0] emax_q;
   logic [EoutW:0] eout_wide;
-  logic [EoutW-1:0] eout_sum;
+  logic eout_carry;
   logic eout_over;
   logic signed [ExpW-1:0] emax_next;
   logic [OSqW-1:0] o_power;
@@ -413,6 +439,7 @@ module lh_fft_energy
       ot_over_q    <= 1'b0;
       ot_exp_q     <= '0;
       eout_acc_q   <= '0;
+      eout_carry_q <= 1'b0;
       eout_first_q <= 1'b1;
       eout_over_q  <= 1'b0;
       emax_q       <= '0;
@@ -442,7 +469,8 @@ module lh_fft_energy
         ot_exp_q  <= op_exp_q;
       end
       if (ot_valid_q) begin
-        eout_acc_q   <= eout_sum;
+        eout_acc_q   <= eout_wide[EoutW-1:0];
+        eout_carry_q <= eout_carry;
         eout_first_q <= ot_last_q;
         eout_over_q  <= eout_over;
         emax_q       <= emax_next;
@@ -450,13 +478,16 @@ module lh_fft_energy
     end
   end
 
-  assign eout_wide = (eout_first_q ? '0 : {1'b0, eout_acc_q}) + {1'b0, o_term_q};
-  assign eout_sum  = eout_wide[EoutW] ? '1 : eout_wide[EoutW-1:0];
-  assign eout_over = (!eout_first_q && eout_over_q) || ot_over_q;
-  assign emax_next = (eout_first_q || (ot_exp_q > emax_q)) ? ot_exp_q : emax_q;
+  // The sum saturates through a sticky carry, which keeps the clamp out of the accumulator loop
+  // and gives the same result as clamping every step.
+  assign eout_wide  = (eout_first_q ? '0 : {1'b0, eout_acc_q}) + {1'b0, o_term_q};
+  assign eout_carry = (!eout_first_q && eout_carry_q) || eout_wide[EoutW];
+  assign eout_over  = (!eout_first_q && eout_over_q) || ot_over_q;
+  assign emax_next  = (eout_first_q || (ot_exp_q > emax_q)) ? ot_exp_q : emax_q;
 
   // INVERSE COMPARE
-  logic ic_start;
+  logic ic_start_q;  // the accumulators hold a frame's last sum
+  logic [PassIdW-1:0] ic_id_q;
   logic ic1_valid_q;
   logic [PassIdW-1:0] ic1_id_q;
   logic [EoutW-1:0] ic1_eout_q;
@@ -482,7 +513,6 @@ module lh_fft_energy
   logic [CmpW-1:0] ic_eout;
   logic ic_fwd_fail;
 
-  assign ic_start = ot_valid_q && ot_last_q;
 
   // A forward verdict that is not ready counts as a failure.
   assign ic_fwd_fail = fwd_fail_q[ic1_id_q] || !fwd_ready_q[ic1_id_q] || lin_fail_q[ic1_id_q]
@@ -498,6 +528,8 @@ module lh_fft_energy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ic_start_q     <= 1'b0;
+      ic_id_q        <= '0;
       ic1_valid_q    <= 1'b0;
       ic1_id_q       <= '0;
       ic1_eout_q     <= '0;
@@ -515,16 +547,18 @@ module lh_fft_energy
       chk_valid_q    <= 1'b0;
       chk_q          <= '0;
     end else begin
-      ic1_valid_q <= ic_start;
-      if (ic_start) begin
+      ic_start_q <= ot_valid_q && ot_last_q;
+      ic_id_q <= ot_id_q;
+      ic1_valid_q <= ic_start_q;
+      if (ic_start_q) begin
         // The tables are read here to keep their multiplexers off the tolerance path.
-        ic1_id_q   <= ot_id_q;
-        ic1_eout_q <= eout_sum;
-        ic1_over_q <= eout_over;
-        ic1_emax_q <= emax_next;
-        ic1_ey_q   <= ey_tab_q[ot_id_q];
-        ic1_root_q <= ein_root_tab_q[ot_id_q];
-        ic1_sy_q   <= sy_tab_q[ot_id_q];
+        ic1_id_q   <= ic_id_q;
+        ic1_eout_q <= eout_carry_q ? '1 : eout_acc_q;
+        ic1_over_q <= eout_over_q;
+        ic1_emax_q <= emax_q;
+        ic1_ey_q   <= ey_tab_q[ic_id_q];
+        ic1_root_q <= ein_root_tab_q[ic_id_q];
+        ic1_sy_q   <= sy_tab_q[ic_id_q];
       end
       ic2_valid_q <= ic1_valid_q;
       if (ic1_valid_q) begin
@@ -624,7 +658,8 @@ module lh_fft_energy
   `LH_ASSERT(LinearReadyForVerdict, ic1_valid_q |-> lin_ready_q[ic1_id_q], clk_i, rst_ni)
   `LH_ASSERT(InverseReadyForVerdict, ic1_valid_q |-> ein_ready_q[ic1_id_q], clk_i, rst_ni)
   `LH_ASSERT(WinIdSteady, sq_valid_q && !sx_first_q |-> sq_id_q == win_frame_id_q, clk_i, rst_ni)
-  `LH_ASSERT(YsmpIdSteady, ot_valid_q && !eout_first_q |-> ot_id_q == ysmp_frame_id_q, clk_i, rst_ni)
+  `LH_ASSERT(YsmpIdSteady, ot_valid_q && !eout_first_q |-> ot_id_q == ysmp_frame_id_q, clk_i,
+             rst_ni)
   `LH_ASSERT_WITHIN(VerdictInTime, ysmp_valid_i && ysmp_i.last, chk_valid_o, 8, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(ChkValidKnown, chk_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(ChkKnown, chk_valid_o ? chk_o : '0, clk_i, rst_ni)

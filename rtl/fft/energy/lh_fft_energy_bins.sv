@@ -5,22 +5,22 @@ module lh_fft_energy_bins
   import lh_pkg::*;
 #(
     parameter int unsigned PartW = XW,
-    parameter int unsigned SumW = 53
+    parameter int unsigned SumW  = 53
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    valid_i,
-    input  logic                    last_i,
-    input  logic [     PassIdW-1:0] id_i,
-    input  logic [        BinW-1:0] bin_i,
-    input  logic signed [PartW-1:0] re_i,
-    input  logic signed [PartW-1:0] im_i,
-    input  logic signed [ ExpW-1:0] exp_i,
-    output logic                    done_o,     // one cycle, with the outputs below
-    output logic [     PassIdW-1:0] id_o,
-    output logic [        SumW-1:0] sum_o,
-    output logic signed [ ExpW-1:0] exp_o,      // exponent of the first bin
-    output logic                    exp_bad_o   // a later bin had another exponent
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  logic                      last_i,
+    input  logic        [PassIdW-1:0] id_i,
+    input  logic        [   BinW-1:0] bin_i,
+    input  logic signed [  PartW-1:0] re_i,
+    input  logic signed [  PartW-1:0] im_i,
+    input  logic signed [   ExpW-1:0] exp_i,
+    output logic                      done_o,    // one cycle, with the outputs below
+    output logic        [PassIdW-1:0] id_o,
+    output logic        [   SumW-1:0] sum_o,
+    output logic signed [   ExpW-1:0] exp_o,     // exponent of the first bin
+    output logic                      exp_bad_o  // a later bin had another exponent
 );
 
   localparam int unsigned PowerW = 2 * PartW;
@@ -32,6 +32,12 @@ module lh_fft_energy_bins
   logic [PassIdW-1:0] in_id_q;
   logic signed [PartW-1:0] in_re_q, in_im_q;
   logic signed [ExpW-1:0] in_exp_q;
+  logic part_valid_q;
+  logic part_last_q;
+  logic part_edge_q;
+  logic [PassIdW-1:0] part_id_q;
+  logic [PowerW-1:0] re_sq_q, im_sq_q;
+  logic signed [ExpW-1:0] part_exp_q;
   logic sq_valid_q;
   logic sq_last_q;
   logic [PassIdW-1:0] sq_id_q;
@@ -50,10 +56,11 @@ module lh_fft_energy_bins
   logic frame_exp_bad;
 
   // SQUARES
-  // Bins 0 and 1024 count once, every other bin twice.
+  // Bins 0 and 1024 count once, every other bin twice. The squares are registered before their
+  // sum to keep the multipliers in a cycle of their own.
   assign re_sq = in_re_q * in_re_q;
   assign im_sq = in_im_q * in_im_q;
-  assign power = $unsigned(re_sq) + $unsigned(im_sq);
+  assign power = re_sq_q + im_sq_q;
 
   // SUM
   assign sum = (first_q ? '0 : acc_q) + SumW'(sq_q);
@@ -62,23 +69,30 @@ module lh_fft_energy_bins
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_last_q  <= 1'b0;
-      in_edge_q  <= 1'b0;
-      in_id_q    <= '0;
-      in_re_q    <= '0;
-      in_im_q    <= '0;
-      in_exp_q   <= '0;
-      sq_valid_q <= 1'b0;
-      sq_last_q  <= 1'b0;
-      sq_id_q    <= '0;
-      sq_q       <= '0;
-      sq_exp_q   <= '0;
-      acc_q      <= '0;
-      first_q    <= 1'b1;
-      exp_q      <= '0;
-      exp_bad_q  <= 1'b0;
-      frame_id_q <= '0;
+      in_valid_q   <= 1'b0;
+      in_last_q    <= 1'b0;
+      in_edge_q    <= 1'b0;
+      in_id_q      <= '0;
+      in_re_q      <= '0;
+      in_im_q      <= '0;
+      in_exp_q     <= '0;
+      part_valid_q <= 1'b0;
+      part_last_q  <= 1'b0;
+      part_edge_q  <= 1'b0;
+      part_id_q    <= '0;
+      re_sq_q      <= '0;
+      im_sq_q      <= '0;
+      part_exp_q   <= '0;
+      sq_valid_q   <= 1'b0;
+      sq_last_q    <= 1'b0;
+      sq_id_q      <= '0;
+      sq_q         <= '0;
+      sq_exp_q     <= '0;
+      acc_q        <= '0;
+      first_q      <= 1'b1;
+      exp_q        <= '0;
+      exp_bad_q    <= 1'b0;
+      frame_id_q   <= '0;
     end else begin
       in_valid_q <= valid_i;
       if (valid_i) begin
@@ -89,12 +103,21 @@ module lh_fft_energy_bins
         in_im_q   <= im_i;
         in_exp_q  <= exp_i;
       end
-      sq_valid_q <= in_valid_q;
+      part_valid_q <= in_valid_q;
       if (in_valid_q) begin
-        sq_last_q <= in_last_q;
-        sq_id_q   <= in_id_q;
-        sq_q      <= in_edge_q ? (PowerW + 1)'(power) : {power, 1'b0};
-        sq_exp_q  <= in_exp_q;
+        part_last_q <= in_last_q;
+        part_edge_q <= in_edge_q;
+        part_id_q   <= in_id_q;
+        re_sq_q     <= $unsigned(re_sq);
+        im_sq_q     <= $unsigned(im_sq);
+        part_exp_q  <= in_exp_q;
+      end
+      sq_valid_q <= part_valid_q;
+      if (part_valid_q) begin
+        sq_last_q <= part_last_q;
+        sq_id_q   <= part_id_q;
+        sq_q      <= part_edge_q ? (PowerW + 1)'(power) : {power, 1'b0};
+        sq_exp_q  <= part_exp_q;
       end
       if (sq_valid_q) begin
         acc_q      <= sum;
