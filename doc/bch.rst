@@ -24,10 +24,11 @@ Word bits  Position       Contents
 Decoder
 -------
 
-The first cycle forms S1 = r(alpha), S3 = r(alpha^3) and the parity of all 64 bits, then
-S1^2 by a constant matrix and S1^3 by ``lh_gf64_mul``. We register the division-free locator
-``S1 + S1^2 x + (S3 + S1^3) x^2`` with the payload. The second cycle evaluates it at
-alpha^-p for all 63 positions in parallel and registers the verdict and the corrected payload.
+The first cycle forms S1 = r(alpha), S3 = r(alpha^3), the parity of all 64 bits and S1^2 by
+a constant matrix, and registers S1, S1^2 and S3 with the payload. The second cycle forms S1^3
+with ``lh_gf64_mul`` and the division-free locator ``S1 + S1^2 x + (S3 + S1^3) x^2``,
+evaluates it at alpha^-p for all 63 positions in parallel and registers the verdict and the
+corrected payload.
 An uncorrectable word passes its stored payload bits.
 
 With S1 nonzero the locator has exactly one root when S3 + S1^3 is zero, and otherwise none or

@@ -3,13 +3,13 @@ Classifier
 
 ``lh_class`` sits between ``lh_sched`` and ``lh_out`` in -C and is absent in -R. It runs the
 48-32-16-4 network on the features of one event record at a time and writes CLASS into its
-header. Overflow records pass through unchanged in the same cycle. The unit keeps no copy of a
-descriptor: ``lh_sched`` holds it stable on its port until it is taken, so the features are read
-from the port and the descriptor is passed on with only CLASS replaced. The unit consists of
-``lh_class`` (handshake, hold and fault control), ``lh_class_fetch`` (read sequence of the
-classifier set), an eight-word ``lh_fifo`` for the read data, ``lh_class_core`` (sequencer,
-activation banks, multiply-accumulate pipeline and argmax) and ``lh_class_code`` (feature
-codes).
+header. Overflow records pass through unchanged in the same cycle. When the unit takes an event
+it copies the descriptor (header and the twelve channel results) into its own registers, and the
+feature codes and the record sent on to ``lh_out`` are taken from that copy. The unit consists of
+``lh_class`` (handshake, descriptor copy, hold and fault control), ``lh_class_fetch`` (read
+sequence of the classifier set), an eight-word ``lh_fifo`` for the read data,
+``lh_class_core`` (sequencer, activation banks, multiply-accumulate pipeline and argmax) and
+``lh_class_code`` (feature codes).
 
 Ports
 -----
@@ -27,7 +27,8 @@ Ports
        ``rec_ready_i`` while ``rec_valid_o`` is high, and low otherwise and in reset.
    * - ``rec_valid_o``, ``rec_ready_i``, ``rec_hdr_o``, ``rec_ch_o``
      - out, in
-     - The same descriptor to ``lh_out``, with CLASS filled in for an event record.
+     - The same descriptor to ``lh_out``, with CLASS filled in for an event record. An event
+       leaves from the unit's copy and an overflow record straight from the input.
        ``rec_valid_o`` is low in reset.
    * - ``cs_req_o``, ``cs_addr_o``, ``cs_gnt_i``
      - out, in
@@ -41,15 +42,19 @@ Ports
    * - ``degraded_i``
      - in
      - Set 12 is degraded (``cs_status.degraded[12]``).
+   * - ``enable_i``
+     - in
+     - CLASS_CTRL.ENABLE from ``lh_out``, sampled when an event is taken.
 
 Operation
 ---------
 
 An overflow record offered while the unit is idle is passed on in the same cycle, with
-``rec_ready_o`` following ``rec_ready_i``. For an event record the unit asks for the hold in the
-next cycle and gets the reply one cycle later. A refused hold, or a set already degraded, gives
-CLASS 15 at once, and a hold taken on a degraded set is released in the same step. Otherwise the
-fetcher and the core start together.
+``rec_ready_o`` following ``rec_ready_i``. An event record is taken in the first cycle it is
+offered while the unit is idle, and its descriptor is copied in that cycle. The unit then asks
+for the hold in the next cycle and gets the reply one cycle later. A refused hold, or a set
+already degraded, gives CLASS 15 at once, and a hold taken on a degraded set is released in the
+same step. Otherwise the fetcher and the core start together.
 
 The fetcher requests words in exactly the order the core consumes them, so one FIFO carries all
 read data and no word is read twice:
@@ -65,7 +70,8 @@ requests only while the sum is below eight, which covers the three-cycle read la
 FIFO read with room to spare. A granted word therefore always finds room, and a read delayed by
 the filter's priority only delays the core.
 
-The core decodes the 48 codes first, one per cycle, into bank A. ``lh_class_code`` forms ``d = v
+The core decodes the 48 codes first, one per cycle, into bank A, from the feature registered
+in the cycle before. ``lh_class_code`` forms ``d = v
 - OFFSET`` exactly in 35 bits, then the arithmetic shift, the round-half-even terms and the
 leading-one position with its three mantissa bits, and the saturated code in the cycle the bank
 is written. The network then runs one operation per cycle through three stages:
@@ -80,6 +86,10 @@ One cycle after a row's last product the accumulator is final. Layers 1 and 2 wr
 which keeps the earlier row on a tie. The last row of a layer is written 13 cycles before the
 next layer first reads it, so the banks need no bypass.
 
+If ``enable_i`` is low in the cycle an event is taken, the unit asks for no hold, reads nothing
+and offers the record with CLASS 15 in the next cycle. A change of ``enable_i`` after the take
+does not affect that event.
+
 A read with ``cs_rerr_i`` or a cycle with ``degraded_i`` from the hold request to the end of the
 inference sets a fault bit, and the class becomes 15. The inference still runs to its end, which
 keeps the read sequence and the FIFO free of any flush path. The hold is released in the cycle
@@ -91,13 +101,23 @@ in the same reset, so nothing is left over for the next event.
 Timing
 ------
 
-The record handshake and the record fields pass through combinationally between ``lh_sched`` and
-``lh_out``. The feature multiplexer of the code pipeline reads ``rec_ch_i`` directly, so its
-path starts at the scheduler's head multiplexer. We synthesized the unit alone with Yosys (abc
-at 15.6 ns) and timed it with the project's timing script at the slow corner before placement,
-with 4 ns of input and output delay. The worst setup slack with high-fanout nets buffered is
-+4.75 ns, from ``rec_ch_i`` through the feature multiplexer and the 35-bit subtract. Unbuffered
-it is -8.65 ns, set by fanout. The unit has 7,900 cells and 0.15 mm2, of which 49% is flops.
+The handshake and the fields of an overflow record pass through combinationally between
+``lh_sched`` and ``lh_out``. The channel results of ``rec_ch_i`` feed only the copy registers and
+the output multiplexer, so no path runs from the scheduler into the code pipeline. The core
+selects the feature of the next code from the copy one cycle ahead into ``feature_q``, with the
+index it will have after the current code, so the 48-way select and the 35-bit offset subtract
+sit in separate cycles.
+
+We synthesized the unit alone with Yosys (generic synthesis, then abc mapping to the slow-corner
+library at 15.6 ns) and ran the project's placement and timing script on it, with the project's
+constraints. The result is 12,193 cells, 2,923 of them flops, and 0.30 mm2 after design repair.
+The worst setup slack is +3.43 ns, from the core's input index through the select into
+``feature_q``, and the worst path into the subtract starts at the read pointer of the word FIFO.
+With the select still in front of the subtract the same run gave -0.41 ns. In a generic
+synthesis the only loads of ``rec_ch_i`` are 1,224 enable flops and 1,224 two-input
+multiplexers, which are the copy and the output select.
+
+Taking the copy costs no cycle. The latency measured by ``make unit-class`` is:
 
 .. list-table::
    :header-rows: 1
@@ -108,11 +128,11 @@ it is -8.65 ns, set by fanout. The unit has 7,900 cells and 0.15 mm2, of which 4
    * - always granted
      - 2,224 on every event
    * - granted in one cycle of two
-     - 2,247 to 2,301 (mean 2,274)
+     - 2,254 to 2,302 (mean 2,275)
    * - granted in 15 cycles of 100
-     - 2,770 to 3,387 (mean 3,034)
+     - 2,767 to 3,320 (mean 3,025)
    * - stalls of 10 to 300 cycles
-     - 5,385 to 8,837 (mean 6,671)
+     - 4,930 to 8,576 (mean 6,707)
 
 The 2,224 cycles on a free port are the 2,112 products, 52 bias cycles, 48 codes, the shift word
 and 11 cycles of hold, first read latency and pipeline.
@@ -136,6 +156,13 @@ sets whose layer-3 weights are zero (biases 5, 9, 9, -3 and four equal biases). 
 carry full-range fields, physics-like fields and channels with zero fields, and 20% are overflow
 records with a random CLASS field that must pass unchanged.
 
+``enable_i`` is drawn per descriptor from a second seed, so the other scenarios stay as they
+were. Of the 805 events, 43 are taken with it low, 21 with it low and raised in the next cycle,
+and 21 with it high and dropped in the next cycle. Events with a reset case keep it high, and 18
+overflow records pass with it low. The testbench takes the take to be the first edge at
+which a descriptor is offered to the idle unit, and checks in the next cycle that an enabled
+event has asked for its hold and that a disabled one is offered with no hold.
+
 The store responder grants at random with one of four patterns per event and returns data after
 ``CsRdLatency`` cycles. It checks that every read is of set 12, inside words 0 to 452, under a
 hold, and never repeated, and that every inference that ran read all 453 words before its
@@ -150,12 +177,16 @@ leaves before its release.
    * - Check
      - Result
    * - 1,000 records, eight sets, four grant patterns, sink backpressure
-     - every class matches the model (168, 122, 186 and 105 of classes 0 to 3)
-   * - the same 581 events without a fault
+     - every class matches the model (153, 110, 176 and 100 of classes 0 to 3)
+   * - the same 539 events without a fault
      - all 48 codes, 48 hidden activations and 4 logits match the model
    * - hold refused, read error at words 0, 47, 48, 99, 100, 101, 452 or at random, degraded at
        the hold or 1 to 2,000 cycles after it
-     - CLASS 15 on all 218, no reads after a refused or degraded hold
+     - CLASS 15 on all 196, no reads after a refused or degraded hold
+   * - ``enable_i`` low at the take (64 events, 21 of them raised in the next cycle)
+     - CLASS 15, no hold, record offered in the cycle after the take
+   * - ``enable_i`` high at the take and dropped in the next cycle (21 events)
+     - classified as if it had stayed high
    * - 195 overflow records
      - unchanged
    * - six resets in mid-inference, next descriptor offered during the reset
@@ -165,4 +196,5 @@ leaves before its release.
 We checked that the test fails when the affine rounding ignores ties to even, when the mantissa
 of the logarithmic code is taken one bit low, when DELAY is zero-extended, when the argmax keeps
 the later row on a tie, when layer 2 uses S1, when the ReLU rounding drops ties to even, when
-``degraded_i`` is ignored, and when a hold taken on a degraded set is not released.
+``degraded_i`` is ignored, when a hold taken on a degraded set is not released, and when
+``enable_i`` is ignored at the take.

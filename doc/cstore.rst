@@ -22,21 +22,26 @@ commit, scrubber. A waiting scrubber request is granted after 4,095 cycles whate
 requests, which meets the 4,096-cycle guarantee. The scrubber slot serves a pending write-back
 first and otherwise the next read of the walk. Read requests are masked by the synchronized
 reset, so nothing is granted in reset and a request in the first cycle after reset is granted at
-once.
+once. In -R the classifier request and grant are tied low inside the store, so the port
+multiplexer loses its classifier leg. In a Yosys generic synthesis of the -R store,
+``cls_gnt_o`` is a constant and ``cls_addr_i`` has no load. The write payload is selected from
+registered state (a word in the write buffer, the commit's CRC write, the arbiter's starvation
+flag) and not from the grant, so the read requests do not reach the encoder. The pending write
+that the arbiter would pick is the only one that can be granted in that cycle.
 
 A read passes these steps, and a tag with its client, set, word and a stale bit travels with
 it:
 
 #. grant, address add and bank enable;
-#. RAM output, bank select and syndromes into the decoder's first register;
-#. Chien search and correction into the decoder's output register;
+#. RAM output, bank select, syndromes and S1 squared into the decoder's first register;
+#. S1 cubed, the locator sum, Chien search and correction into the decoder's output register;
 #. ``rd_valid_o`` or ``cls_valid_o`` with the corrected payload, ``CsRdLatency`` (3) cycles after
    the grant.
 
 The decoder's first register takes the place of the word register, so the latency stays at 3.
-This puts the syndromes, S1 squared and cubed, and the locator sum behind the macro read, which
-takes about 9 ns of the 15.6 ns cycle at the slow corner. If that path fails timing, the cube
-multiplier is moved into the second cycle, where the Chien search has 6.8 ns of slack.
+This puts the syndromes behind the macro read, whose clock-to-output delay is 8.9 ns of the
+15.6 ns cycle at the slow corner. The cube multiplier therefore works on the registered S1 and
+S1 squared in the second cycle, and S3 is registered on its own.
 
 The verdict of every read is the same whoever issued it:
 
@@ -122,6 +127,12 @@ and release add to and subtract from the same count of set 12. A hold of set 12 
 therefore keeps a begin pending, and LOAD_READY rises only when both have been released. In -R
 the classifier hold always fails.
 
+``tmr_err_o`` is high in every cycle in which one copy of any of the nine voted registers
+differs from the other two. It is the OR of their mismatch outputs, taken straight from the
+copies, and ``lh_out`` counts it in CNT_TMR. A single upset shows for one cycle, since the
+voted value is written back to all three copies at the next edge. No other state of the store is
+voted.
+
 ``status_o`` is a register loaded from the next state. A command that takes effect at a clock
 edge is therefore visible in the following cycle, which is the earliest access phase of the next
 APB transfer, and ``lh_out`` can check legality against it without a hazard.
@@ -136,10 +147,22 @@ fails the commit. An uncorrectable word in the read-back fails it too. The verdi
 registered, and ``load_done_o`` or ``load_fail_o`` pulses in the cycle ``status_o`` shows the
 outcome. The read-back has lower priority than filter reads and word writes.
 
+Timing
+------
+
+We synthesized the store alone with Yosys (generic synthesis with the SRAM macros as black
+boxes, then abc mapping to the slow-corner library at 15.6 ns) and ran the project's placement
+and timing script on it with the project's constraints. The worst setup slack is +0.36 ns, on
+the macro read into the decoder's first register (S1, S3, S1 squared and the parity). No path
+from ``cmd_i`` or ``wr_i`` is among the ten worst. With the cube multiplier in the first cycle
+and the write payload selected by the grant, the same run gave -1.93 ns on the cube and
+-0.99 ns from ``rd_req_i`` through the arbiter and the encoder into the macro's data input.
+
 Verification
 ------------
 
-``make unit-cstore`` runs ``tb_cstore`` on a -C and a -R instance and a standalone arbiter.
+``make unit-cstore`` runs ``tb_cstore`` on a -C and a -R instance and a standalone arbiter. The
+-R instance sees the classifier reads of the -C instance on its own classifier port.
 ``prep.py`` writes two random channel sets and one classifier set with their CRC-32 from
 ``zlib.crc32``, and the code word of every payload from ``galois.BCH(63, 51)`` over x^6+x+1
 (``cs_ref.py``), so array contents are checked against an encoder that shares nothing with the
@@ -194,10 +217,23 @@ count there is exact. A pending write-back still takes the scrubber slot while i
    * - reads of a word with a pending write-back, the last one in the cycle the write-back
        requests the port
      - 4 corrections, one write-back
+   * - double error with its write-back pending, read by the filter and by the classifier
+       in the cycle the write-back requests the port
+     - read granted first, corrected payload, one ``cor_o``, write-back in the next cycle
+   * - fresh double error in that word, read in the cycle right after the write-back
+     - corrected payload, one ``cor_o``, written back again, word clean
+   * - clean read of the word in the cycle right after the second write-back
+     - no ``cor_o``, no write
    * - word write in the cycle after a correcting read of that word
      - no write-back
    * - word write reaching a word with a pending write-back first
      - write-back dropped
+   * - every classifier read of the run, also offered to the -R instance
+     - never granted or answered in -R
+   * - one bit of one copy forced for 1 to 3 cycles, each copy of the nine voted registers,
+       and two copies in -R
+     - ``tmr_err_o`` high in every such cycle, voted state unchanged, low in every other cycle
+       of the run
    * - first walk after reset, idle port
      - set 0 valid after 1,033 cycles, set 12 after 12,805
    * - one 2-bit error found by the walk
@@ -221,5 +257,6 @@ count there is exact. A pending write-back still takes the scrubber slot while i
      - neither valid nor degraded before the commit
 
 We checked that the tests fail when the discard rules, the stale bit or the write-back drop are
-removed from the RTL, and when the classifier hold ignores a begin in its own cycle or is left
-out of the count of set 12.
+removed from the RTL, when the classifier hold ignores a begin in its own cycle or is left
+out of the count of set 12, when filter reads yield to a pending write-back, when
+``tmr_err_o`` is tied low, and when the -R store grants its classifier port.

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 count=${1:-30}
 name=${2:-linhares-psd-mutants}
 table=dv/mutants/table.tsv
-units=(front ring sched fft of cstore out)
+units=(${DRAW_UNITS:-front ring sched fft of cstore out})
 
 seed() { yes "$1"; }
 

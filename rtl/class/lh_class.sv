@@ -28,9 +28,6 @@ module lh_class
     input  logic                         enable_i
 );
 
-  logic unused_enable;
-  assign unused_enable = enable_i;
-
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
@@ -56,6 +53,9 @@ module lh_class
   logic start;
   logic finish;
   logic hold_refused;
+  logic take;
+  lh_rec_hdr_t hdr_q;  // descriptor taken
+  lh_ch_result_t ch_q[NumCh];
 
   // word FIFO
   logic fifo_ready;
@@ -70,22 +70,32 @@ module lh_class
   logic fetch_idle;
 
   // DESCRIPTOR
-  // The scheduler holds a descriptor stable until it is taken, so the unit reads the features
-  // from its port and keeps no copy. An overflow record passes straight through.
+  // An event is copied when it is taken, and the network and the output read the copy. An
+  // overflow record passes straight through.
   assign is_event = (rec_hdr_i.rtype == RecEvent);
+  assign take = (state_q == ClsIdle) && rec_valid_i && is_event;
   assign pass = (state_q == ClsIdle) && rec_valid_i && !is_event;
   assign rec_valid_o = rst_ni && (pass || (state_q == ClsOut));
   assign rec_ready_o = rst_ni && rec_ready_i && rec_valid_o;
   assign handshake = rec_valid_o && rec_ready_i;
 
-  always_comb begin
-    rec_hdr_o = rec_hdr_i;
-    if (is_event) begin
-      rec_hdr_o.cls = cls_q;
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      hdr_q <= rec_hdr_i;
+      ch_q  <= rec_ch_i;
     end
   end
 
-  assign rec_ch_o = rec_ch_i;
+  always_comb begin
+    if (state_q == ClsOut) begin
+      rec_hdr_o = hdr_q;
+      rec_hdr_o.cls = cls_q;
+      rec_ch_o = ch_q;
+    end else begin
+      rec_hdr_o = rec_hdr_i;
+      rec_ch_o  = rec_ch_i;
+    end
+  end
 
   // HOLD AND INFERENCE
   // A degraded set or a failed read turns the class into 15 from the request of the hold until
@@ -99,7 +109,14 @@ module lh_class
     state_d = state_q;
     cls_d   = cls_q;
     unique case (state_q)
-      ClsIdle: if (rec_valid_i && is_event) state_d = ClsHoldReq;
+      ClsIdle: begin
+        if (take && enable_i) begin
+          state_d = ClsHoldReq;
+        end else if (take) begin
+          state_d = ClsOut;
+          cls_d   = ClassInvalid;
+        end
+      end
       ClsHoldReq: state_d = ClsHoldWait;
       ClsHoldWait: begin
         if (start) begin
@@ -183,7 +200,7 @@ module lh_class
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(start),
-      .ch_i(rec_ch_i),
+      .ch_i(ch_q),
       .word_valid_i(word_valid),
       .word_i(word),
       .word_pop_o(word_pop),
@@ -207,6 +224,8 @@ module lh_class
   `LH_ASSERT(ClassInputHeld, (state_q != ClsIdle) |-> rec_valid_i && is_event, clk_i, rst_ni)
   `LH_ASSERT(ClassRecTypeLegal, rec_valid_i |-> (rec_hdr_i.rtype inside {RecEvent, RecOverflow}),
              clk_i, rst_ni)
+  `LH_ASSERT(ClassNoHoldDisabled, (take && !enable_i) |=> !hold_req_o, clk_i, rst_ni)
+  `LH_ASSERT(ClassCopyHeld, (state_q != ClsIdle) |-> (rec_hdr_i == hdr_q), clk_i, rst_ni)
   `LH_ASSERT(ClassHoldAnswered, (state_q == ClsHoldWait) |-> hold_done_i, clk_i, rst_ni)
   `LH_ASSERT(ClassNoStrayHoldDone, hold_done_i |-> (state_q == ClsHoldWait), clk_i, rst_ni)
   `LH_ASSERT(ClassHeldInRun, held_q == (state_q == ClsRun), clk_i, rst_ni)
@@ -218,6 +237,7 @@ module lh_class
   `LH_ASSERT_KNOWN(ClassValidKnown, {rec_valid_o, rec_ready_o}, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(ClassHoldKnown, {hold_req_o, release_o, cs_req_o}, clk_i, rst_ni)
   `LH_COVER(ClassRefused, hold_refused, clk_i, rst_ni)
+  `LH_COVER(ClassDisabled, take && !enable_i, clk_i, rst_ni)
   `LH_COVER(ClassFaultInRun, finish && fault, clk_i, rst_ni)
   `LH_COVER(ClassOverflowAfterEvent, pass && $past(state_q == ClsOut), clk_i, rst_ni)
 

@@ -59,7 +59,9 @@ module lh_class_core
 
   // feature codes
   logic code_issue;
+  logic [IdxW-1:0] feature_idx;
   logic signed [FeatW-1:0] feature;
+  logic signed [FeatW-1:0] feature_q;  // input that the next code takes
   logic code_valid;
   logic [IdxW-1:0] code_idx;
   act_t code;
@@ -203,13 +205,32 @@ module lh_class_core
   assign act_read = (layer_q == 2'd1) ? bank_b_q[in_q[4:0]] : bank_a_q[in_q];
 
   // FEATURE CODES
+  // The feature of the next code is selected a cycle ahead, so the select tree of the copy
+  // does not sit in front of the offset subtract.
   always_comb begin
-    unique case (in_q[1:0])
-      2'd0: feature = FeatW'(ch_i[in_q[IdxW-1:2]].amp);
-      2'd1: feature = FeatW'({1'b0, ch_i[in_q[IdxW-1:2]].chi2});
-      2'd2: feature = FeatW'(ch_i[in_q[IdxW-1:2]].delay);
-      default: feature = FeatW'(ch_i[in_q[IdxW-1:2]].baseline);
+    feature_idx = in_q;
+    if (state_q == SeqIdle) begin
+      feature_idx = '0;
+    end else if (code_issue) begin
+      feature_idx = (in_q == IdxW'(ClassIn - 1)) ? '0 : in_q + 1'b1;
+    end
+  end
+
+  function automatic logic signed [FeatW-1:0] feature_of(input logic [IdxW-1:0] idx);
+    unique case (idx[1:0])
+      2'd0: return FeatW'(ch_i[idx[IdxW-1:2]].amp);
+      2'd1: return FeatW'({1'b0, ch_i[idx[IdxW-1:2]].chi2});
+      2'd2: return FeatW'(ch_i[idx[IdxW-1:2]].delay);
+      default: return FeatW'(ch_i[idx[IdxW-1:2]].baseline);
     endcase
+  endfunction
+
+  always_comb feature = feature_of(feature_idx);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == SeqIdle || state_q == SeqCode) begin
+      feature_q <= feature;
+    end
   end
 
   // The channel flags are not a feature.
@@ -223,7 +244,7 @@ module lh_class_core
       .rst_ni(rst_ni),
       .valid_i(code_issue),
       .idx_i(in_q),
-      .feature_i(feature),
+      .feature_i(feature_q),
       .word_i(word_i),
       .valid_o(code_valid),
       .idx_o(code_idx),
@@ -322,6 +343,7 @@ module lh_class_core
   `LH_ASSERT(CoreDoneWaiting, done_q |-> (state_q == SeqWait), clk_i, rst_ni)
   `LH_ASSERT(CoreNoPopWhenEmpty, word_pop_o |-> word_valid_i, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(CorePopKnown, word_pop_o, clk_i, rst_ni)
+  `LH_ASSERT(CoreFeatureAhead, code_issue |-> (feature_q == feature_of(in_q)), clk_i, rst_ni)
   `LH_ASSERT(CoreOperandsKnown, issue_mac |-> !$isunknown({weight, act_read}), clk_i, rst_ni)
 
 endmodule

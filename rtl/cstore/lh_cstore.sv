@@ -48,8 +48,6 @@ module lh_cstore
     output logic                           tmr_err_o
 );
 
-  assign tmr_err_o = 1'b0;
-
   localparam int unsigned WrBufDepth = 4;
   localparam int unsigned WrBufCountW = $clog2(WrBufDepth + 1);
   localparam int unsigned LiveSets = (Variant == VariantR) ? ClassSet : NumSets;
@@ -132,6 +130,8 @@ module lh_cstore
   // port
   logic [NumReq-1:0] req;
   logic [NumReq-1:0] gnt;
+  logic cls_gnt;
+  logic scrub_starved;
   logic mem_req;
   logic mem_we;
   logic [SetIdW-1:0] mem_set;
@@ -258,7 +258,7 @@ module lh_cstore
   always_comb begin
     req = '0;
     req[ReqFilter] = rd_req_i && rst_ni;
-    req[ReqClass] = cls_req_i && rst_ni;
+    req[ReqClass] = (Variant == VariantC) && cls_req_i && rst_ni;
     req[ReqWrite] = wbuf_valid;
     req[ReqCommit] = commit_req;
     req[ReqScrub] = scrub_req || wback_valid_q;
@@ -267,14 +267,18 @@ module lh_cstore
   lh_cstore_arb #(
       .NumReq(NumReq)
   ) u_arb (
-      .clk_i (clk_i),
+      .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i (req),
-      .gnt_o (gnt)
+      .req_i(req),
+      .gnt_o(gnt),
+      .starved_o(scrub_starved)
   );
 
+  // The -R build has no classifier, so its grant is a constant there and the port mux below
+  // loses that leg instead of leaving a high-fanout net.
+  assign cls_gnt   = (Variant == VariantC) && gnt[ReqClass];
   assign rd_gnt_o  = gnt[ReqFilter];
-  assign cls_gnt_o = gnt[ReqClass];
+  assign cls_gnt_o = cls_gnt;
   assign wbuf_pop  = gnt[ReqWrite];
 
   // SCRUBBER
@@ -305,11 +309,10 @@ module lh_cstore
     mem_we = 1'b0;
     mem_set = rd_addr_i.set;
     mem_word = rd_addr_i.word;
-    mem_wpayload = commit_wdata;
     tag_issue = '0;
     tag_issue.valid = 1'b1;
     tag_issue.client = ClientFilter;
-    if (gnt[ReqClass]) begin
+    if (cls_gnt) begin
       mem_set = cls_addr_i.set;
       mem_word = cls_addr_i.word;
       tag_issue.client = ClientClass;
@@ -317,7 +320,6 @@ module lh_cstore
       mem_we = 1'b1;
       mem_set = wbuf_out.set;
       mem_word = wbuf_out.word;
-      mem_wpayload = wbuf_out.payload;
       tag_issue.valid = 1'b0;
     end else if (gnt[ReqCommit]) begin
       mem_we = commit_we;
@@ -329,7 +331,6 @@ module lh_cstore
       mem_we = 1'b1;
       mem_set = wback_set_q;
       mem_word = wback_word_q;
-      mem_wpayload = wback_payload_q;
       tag_issue.valid = 1'b0;
     end else if (scrub_gnt) begin
       mem_set = scrub_set;
@@ -340,6 +341,18 @@ module lh_cstore
     tag_issue.word = mem_word;
     if (!mem_req) begin
       tag_issue.valid = 1'b0;
+    end
+  end
+
+  // The write payload is chosen from registered state, not from the grant, which keeps the read
+  // requests out of the encoder path. Of the pending writes, the one the arbiter would pick is
+  // the one that can be granted.
+  always_comb begin
+    mem_wpayload = wback_payload_q;
+    if (!scrub_starved && wbuf_valid) begin
+      mem_wpayload = wbuf_out.payload;
+    end else if (!scrub_starved && commit_we) begin
+      mem_wpayload = commit_wdata;
     end
   end
 
@@ -451,15 +464,16 @@ module lh_cstore
       .log_lost_o(log_lost_o)
   );
 
-  // The set state mismatch has no counter port at the top.
-  logic unused_signals;
-  assign unused_signals = sets_mismatch ^ ^wbuf_count;
+  // VOTED COPIES
+  // Only the set state is triple-voted in the store.
+  assign tmr_err_o = sets_mismatch;
+
+  logic unused_count;
+  assign unused_count = ^wbuf_count;
 
   // ASSERTIONS
   `LH_ASSERT(ReqAddrStable, (rd_req_i && !rd_gnt_o) |=> (rd_req_i && $stable(rd_addr_i)), clk_i,
              rst_ni)
-  `LH_ASSERT(ClsAddrStable, (cls_req_i && !cls_gnt_o) |=> (cls_req_i && $stable(cls_addr_i)),
-             clk_i, rst_ni)
   `LH_ASSERT(
       WriteWhileLoading,
       wr_valid_i |-> (status_o.loading_any && !status_o.begin_pending && !status_o.commit_busy),
@@ -475,7 +489,18 @@ module lh_cstore
   `LH_ASSERT(BeginNotDuringCommit, begin_cmd |-> !status_o.commit_busy, clk_i, rst_ni)
   `LH_ASSERT(ReadDataLatency, rd_gnt_o |-> ##CsRdLatency rd_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(GrantKnown, gnt, clk_i, rst_ni)
+  `LH_ASSERT_KNOWN(TmrErrKnown, tmr_err_o, clk_i, rst_ni)
+  `LH_ASSERT(WordWritePayload, gnt[ReqWrite] |-> (mem_wpayload == wbuf_out.payload), clk_i, rst_ni)
+  `LH_ASSERT(CrcWritePayload, (gnt[ReqCommit] && commit_we) |-> (mem_wpayload == commit_wdata),
+             clk_i, rst_ni)
+  `LH_ASSERT(WriteBackPayload, wback_gnt |-> (mem_wpayload == wback_payload_q), clk_i, rst_ni)
   `LH_ASSERT(DecoderInStep, dec_valid == tag_dec_q.valid, clk_i, rst_ni)
   `LH_ASSERT(WriteBackOfLiveSet, wback_valid_q |-> (wback_set_q < SetIdW'(LiveSets)), clk_i, rst_ni)
+  if (Variant == VariantC) begin : g_class
+    `LH_ASSERT(ClsAddrStable, (cls_req_i && !cls_gnt_o) |=> (cls_req_i && $stable(cls_addr_i)),
+               clk_i, rst_ni)
+  end else begin : g_no_class
+    `LH_ASSERT(NoClassGrantInR, !gnt[ReqClass], clk_i, rst_ni)
+  end
 
 endmodule

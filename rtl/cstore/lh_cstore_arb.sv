@@ -9,7 +9,8 @@ module lh_cstore_arb #(
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic [NumReq-1:0] req_i,
-    output logic [NumReq-1:0] gnt_o
+    output logic [NumReq-1:0] gnt_o,
+    output logic              starved_o
 );
 
   localparam int unsigned Lowest = NumReq - 1;
@@ -17,7 +18,8 @@ module lh_cstore_arb #(
   logic [WaitW-1:0] wait_q;
   logic starved;
 
-  assign starved = req_i[Lowest] && (wait_q == WaitW'(MaxWait - 1));
+  assign starved   = req_i[Lowest] && (wait_q == WaitW'(MaxWait - 1));
+  assign starved_o = starved;
 
   // GRANT
   always_comb begin

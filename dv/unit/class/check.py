@@ -83,7 +83,7 @@ def main():
         if got != cls:
             print(f'record {seq} ({why}): class {got}, model {cls}')
             failures += 1
-        kind = 'overflow' if why == 'overflow' else ('fault' if why == 'fault' else f'class {cls}')
+        kind = why if why in ('overflow', 'fault', 'disabled') else f'class {cls}'
         counts[kind] = counts.get(kind, 0) + 1
         if why.startswith('set'):
             cycles[mode].append(latency)

@@ -14,6 +14,10 @@ OFFSET_MIN, OFFSET_MAX = -(1 << 33), (1 << 33) - 1
 # grant modes of the store responder
 FREE, HALF, SPARSE, BURST = 0, 1, 2, 3
 
+# CLASS_CTRL.ENABLE around the take of a descriptor: kept at 1, kept at 0, 1 at the take and 0
+# from the next cycle, 0 at the take and 1 from the next cycle
+ENABLED, DISABLED, DROPPED, RAISED = 0, 1, 2, 3
+
 
 def trained_like(rng, s1=None, s2=None, modes=None):
     offsets, shifts, mode_list = [], [], []
@@ -87,6 +91,8 @@ def channel(rng):
 def main():
     out = sys.argv[1]
     rng = random.Random(SEED)
+    # Enable has its own random source, so the other scenarios do not depend on it.
+    enable_rng = random.Random(SEED + 1)
 
     sets = [trained_like(rng) for _ in range(3)]
     sets.append(trained_like(rng, s1=rng.randint(0, 31), s2=rng.randint(0, 31), modes='random'))
@@ -136,17 +142,33 @@ def main():
             elif r < 0.30 and reset_budget > 0:
                 reset_at = rng.randint(3, 2000)
                 reset_budget -= 1
+        r = enable_rng.random()
+        if overflow:
+            enable = DISABLED if r < 0.1 else ENABLED
+        elif k < 8 or reset_at >= 0:
+            enable = ENABLED
+        elif r < 0.06:
+            enable = DISABLED
+        elif r < 0.09:
+            enable = DROPPED
+        elif r < 0.12:
+            enable = RAISED
+        else:
+            enable = ENABLED
         fields = [f'{x & ((1 << 64) - 1):x}' for x in hdr]
         for fl, amp, chi2, delay, base in chans:
             fields += [f'{fl:x}', f'{amp & 0xFFFFFFFF:x}', f'{chi2:x}', f'{delay & 0xFFFF:x}',
                        f'{base & 0x3FFF:x}']
-        fields += [str(x) for x in (set_id, refuse, err_word, degraded_at, reset_at, mode, gap)]
+        fields += [str(x) for x in (set_id, refuse, err_word, degraded_at, reset_at, mode, gap,
+                                    enable)]
         lines.append(' '.join(fields))
 
         if overflow:
             exp, why = hdr[1], 'overflow'
         elif reset_at >= 0:
             exp, why = -1, 'reset'
+        elif enable in (DISABLED, RAISED):
+            exp, why = ref.CLASS_INVALID, 'disabled'
         elif refuse or err_word >= 0 or degraded_at >= 0:
             exp, why = ref.CLASS_INVALID, 'fault'
         else:

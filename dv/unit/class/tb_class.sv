@@ -41,6 +41,7 @@ module tb_class;
   logic hold_ok;
   logic release_req;
   logic degraded;
+  logic enable;
 
   lh_class u_dut (
       .clk_i(clk),
@@ -63,7 +64,8 @@ module tb_class;
       .hold_done_i(hold_done),
       .hold_ok_i(hold_ok),
       .release_o(release_req),
-      .degraded_i(degraded)
+      .degraded_i(degraded),
+      .enable_i(enable)
   );
 
   // BOOKKEEPING
@@ -90,6 +92,7 @@ module tb_class;
   int desc_reset_at[MaxDesc];
   int desc_mode[MaxDesc];
   int desc_gap[MaxDesc];
+  int desc_enable[MaxDesc];  // 0 on, 1 off, 2 on at the take then off, 3 off then on
 
   task automatic read_inputs();
     int fd;
@@ -123,16 +126,17 @@ module tb_class;
       end
       n = $fscanf(
           fd,
-          " %d %d %d %d %d %d %d",
+          " %d %d %d %d %d %d %d %d",
           desc_set[k],
           desc_refuse[k],
           desc_err_word[k],
           desc_degraded_at[k],
           desc_reset_at[k],
           desc_mode[k],
-          desc_gap[k]
+          desc_gap[k],
+          desc_enable[k]
       );
-      if (n != 7) $fatal(1, "tb_class: desc.txt scenario %0d unparsed", k);
+      if (n != 8) $fatal(1, "tb_class: desc.txt scenario %0d unparsed", k);
     end
     $fclose(fd);
   endtask
@@ -168,6 +172,37 @@ module tb_class;
             "lh_class active in reset");
   end
 
+  function automatic bit enabled_at_take(input int k);
+    return desc_enable[k] == 0 || desc_enable[k] == 2;
+  endfunction
+
+  // ENABLE AROUND THE TAKE
+  // An event is taken at the first edge it is offered with the classifier idle, which is always
+  // the case here. Its enable value then flips for the cases that change it right after the take.
+  bit taken[MaxDesc];
+  int disabled_events = 0;
+
+  task automatic enable_watch();
+    forever begin
+      @(posedge clk);
+      if (rst_n && rec_valid_in && presented >= 0 && !taken[presented] &&
+          desc_hdr[presented].rtype == RecEvent) begin
+        int k;
+        k = presented;
+        taken[k] = 1'b1;
+        @(negedge clk);
+        if (enabled_at_take(k)) begin
+          check(hold_req && !rec_valid_out, $sformatf("event %0d enabled but no hold asked", k));
+        end else begin
+          check(!hold_req && rec_valid_out, $sformatf(
+                "event %0d disabled but not sent in the cycle after its take", k));
+          disabled_events++;
+        end
+        if (desc_enable[k] >= 2) enable = !enable;
+      end
+    end
+  endtask
+
   task automatic drive_all();
     int k;
     k = 0;
@@ -183,6 +218,7 @@ module tb_class;
       rec_valid_in = 1'b1;
       hdr_in = desc_hdr[k];
       ch_in = desc_ch[k];
+      enable = enabled_at_take(k);
       presented = k;
     end
     @(negedge clk);
@@ -208,6 +244,7 @@ module tb_class;
         check(held == 0, "hold asked for while held");
         current = presented;
         check(desc_hdr[current].rtype == RecEvent, "hold for an overflow record");
+        check(enabled_at_take(current), "hold asked for an event disabled at its take");
         hold_ok <= (desc_refuse[current] == 0);
         if (desc_refuse[current] == 0) held <= held + 1;
         store_set  = desc_set[current];
@@ -396,7 +433,7 @@ module tb_class;
         rst_n = 1'b1;
         resets++;
         @(negedge clk);
-        if (desc_hdr[k+1].rtype == RecEvent) begin
+        if (desc_hdr[k+1].rtype == RecEvent && enabled_at_take(k + 1)) begin
           check(hold_req, "event not taken in the first cycle after reset");
         end else begin
           check(rec_valid_out, "overflow record not passed in the first cycle after reset");
@@ -414,7 +451,8 @@ module tb_class;
     rec_valid_in = 1'b0;
     hdr_in = '0;
     foreach (ch_in[c]) ch_in[c] = '0;
-    allow = 1'b1;
+    allow  = 1'b1;
+    enable = 1'b1;
     read_inputs();
     fd_out   = $fopen("records.txt", "w");
     fd_trace = $fopen("trace.txt", "w");
@@ -423,6 +461,7 @@ module tb_class;
 
     fork
       reset_watch();
+      enable_watch();
     join_none
     drive_all();
 
@@ -436,6 +475,7 @@ module tb_class;
     $display(
         "tb_class: %0d records, %0d resets, %0d degraded in mid-inference, %0d cycles without grant",
         out_count, resets, degraded_count, grants_waited);
+    $display("tb_class: %0d events disabled at their take", disabled_events);
     $display("tb_class: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_class: FAIL");
     $display("tb_class: PASS");

@@ -66,6 +66,7 @@ module tb_cstore;
   logic log_pop = 1'b0;
   logic [CsLogCntW-1:0] log_count;
   logic [CsLogLostW-1:0] log_lost;
+  logic tmr_err;
 
   lh_cstore #(
       .Variant(VariantC)
@@ -108,10 +109,12 @@ module tb_cstore;
       .log_o(log_entry),
       .log_pop_i(log_pop),
       .log_count_o(log_count),
-      .log_lost_o(log_lost)
+      .log_lost_o(log_lost),
+      .tmr_err_o(tmr_err)
   );
 
-  // -R instance, checked for the missing classifier set only
+  // -R instance, checked for the missing classifier set and port only. It sees the classifier
+  // reads of the -C instance.
   logic r_hold_done;
   logic r_hold_ok;
   logic r_cls_hold_done;
@@ -134,6 +137,7 @@ module tb_cstore;
   lh_cs_log_t r_log_entry;
   logic [CsLogCntW-1:0] r_log_count;
   logic [CsLogLostW-1:0] r_log_lost;
+  logic r_tmr_err;
 
   lh_cstore #(
       .Variant(VariantR)
@@ -146,8 +150,8 @@ module tb_cstore;
       .rd_valid_o(r_rd_valid),
       .rd_data_o(r_rd_data),
       .rd_err_o(r_rd_err),
-      .cls_req_i(1'b0),
-      .cls_addr_i('0),
+      .cls_req_i(cls_req),
+      .cls_addr_i(cls_addr),
       .cls_gnt_o(r_cls_gnt),
       .cls_valid_o(r_cls_valid),
       .cls_data_o(r_cls_data),
@@ -176,21 +180,24 @@ module tb_cstore;
       .log_o(r_log_entry),
       .log_pop_i(1'b0),
       .log_count_o(r_log_count),
-      .log_lost_o(r_log_lost)
+      .log_lost_o(r_log_lost),
+      .tmr_err_o(r_tmr_err)
   );
 
   // standalone arbiter for the scrubber slot
   logic [4:0] arb_req;
   logic [4:0] arb_gnt;
+  logic arb_starved;
 
   lh_cstore_arb #(
       .NumReq (5),
       .MaxWait(ScrubMaxWait)
   ) u_arb (
-      .clk_i (clk),
+      .clk_i(clk),
       .rst_ni(rst_n),
-      .req_i (arb_req),
-      .gnt_o (arb_gnt)
+      .req_i(arb_req),
+      .gnt_o(arb_gnt),
+      .starved_o(arb_starved)
   );
 
   // BOOKKEEPING
@@ -294,6 +301,8 @@ module tb_cstore;
   int cor_count = 0;
 
   bit clocked_in_reset = 1'b0;
+  bit tmr_upset = 1'b0;  // a voted copy is forced
+  int tmr_err_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -310,8 +319,11 @@ module tb_cstore;
       if (load_fail) fail_count++;
       if (unc) unc_count++;
       if (cor) cor_count++;
+      if (tmr_err || r_tmr_err) tmr_err_cycles++;
       check(!(cor && unc), "cor_o and unc_o in one cycle");
+      if (!tmr_upset) check(!tmr_err && !r_tmr_err, "copy mismatch reported without an upset");
       if (r_log_valid) check(r_log_entry.set < SetIdW'(ClassSet), "-R logged the classifier set");
+      check(!r_cls_gnt && !r_cls_valid, "-R granted or answered a classifier read");
     end
   end
 
@@ -748,6 +760,178 @@ module tb_cstore;
     check(ok, "reload of set 5 after the races");
   endtask
 
+  // READ MEETING A WRITE-BACK
+  // A word with two flipped bits is read once, which queues its write-back. A second read of the
+  // word requests the port in the cycle the write-back first does and must be served first. A
+  // fresh double error is then read in the cycle right after the write-back, and a clean read
+  // follows in the cycle right after the second write-back.
+  localparam int ReqScrubIndex = 4;  // scrubber slot of the store arbiter
+
+  task automatic read_request(input bit classifier, input int set, input int word);
+    if (classifier) begin
+      cls_req = 1'b1;
+      cls_addr.set = SetIdW'(set);
+      cls_addr.word = SetWordW'(word);
+    end else begin
+      rd_req = 1'b1;
+      rd_addr.set = SetIdW'(set);
+      rd_addr.word = SetWordW'(word);
+    end
+    settle();
+    check(classifier ? cls_gnt : rd_gnt, $sformatf("read of set %0d word %0d not granted", set, word
+          ));
+    tick();
+    rd_req  = 1'b0;
+    cls_req = 1'b0;
+  endtask
+
+  task automatic flip_two(input int set, input int word);
+    int first;
+    int second;
+    first  = $urandom_range(0, CsCodeW - 2);
+    second = $urandom_range(first + 1, CsCodeW - 1);
+    flip(set, word, first);
+    flip(set, word, second);
+  endtask
+
+  task automatic run_meet_checks(input bit classifier, input int set, input int word,
+                                 input logic [CsCodeW-1:0] code);
+    int cor_before;
+    int unc_before;
+    int waits;
+    string who;
+    who = classifier ? "classifier" : "filter";
+    cor_before = cor_count;
+    unc_before = unc_count;
+
+    // first read queues the write-back
+    flip_two(set, word);
+    watch_writes(set, word);
+    if (classifier) classifier_read(set, word);
+    else filter_read(set, word);
+    settle();
+    waits = 0;
+    while (!u_dut.wback_valid_q && waits < 8) begin
+      tick();
+      settle();
+      waits++;
+    end
+    check(u_dut.wback_valid_q && writes_seen == 0 && cor_count == cor_before + 1, $sformatf(
+          "%s: write-back not pending after a double error, %0d corrections",
+          who,
+          cor_count - cor_before
+          ));
+
+    // read and write-back request the port together
+    check(u_dut.req[ReqScrubIndex], "write-back not requesting the port");
+    read_request(classifier, set, word);
+    settle();
+    check(writes_seen == 0, $sformatf("%s: write-back served ahead of the read", who));
+    check(u_dut.wback_gnt, $sformatf("%s: write-back not in the next free slot", who));
+    tick();
+    settle();
+    check(writes_seen == 1 && peek(set, word) == code, $sformatf(
+          "%s: word not clean after the write-back, %0d writes", who, writes_seen));
+
+    // fresh double error read in the cycle right after the write-back
+    flip_two(set, word);
+    read_request(classifier, set, word);
+    waits = 0;
+    settle();
+    while (writes_seen < 2 && waits < 8) begin
+      tick();
+      settle();
+      waits++;
+    end
+    check(writes_seen == 2 && peek(set, word) == code, $sformatf(
+          "%s: fresh double error right after the write-back not written back, %0d writes",
+          who,
+          writes_seen
+          ));
+    check(cor_count == cor_before + 3 && unc_count == unc_before, $sformatf(
+          "%s: %0d corrections and %0d uncorrectable reads, expected 3 and 0",
+          who,
+          cor_count - cor_before,
+          unc_count - unc_before
+          ));
+
+    // clean read in the cycle right after the second write-back
+    read_request(classifier, set, word);
+    repeat (6) tick();
+    settle();
+    check(cor_count == cor_before + 3 && writes_seen == 2 && !u_dut.wback_valid_q, $sformatf(
+          "%s: clean read after the write-back corrected or wrote the word", who));
+    check(rd_pending.size() == 0 && cls_pending.size() == 0, $sformatf(
+          "%s: reads of the meeting case did not return", who));
+  endtask
+
+  // VOTED COPIES
+  // One bit of one copy is forced for one to three cycles, for every voted register and copy.
+  // The error output must be high in every such cycle and the voted state must not move.
+  logic [63:0] tmr_value;
+
+  `define TMR_UPSET(DUT, ERR, REG, COPY) \
+    begin \
+      lh_cs_status_t status_before; \
+      string what; \
+      int cycles; \
+      int width; \
+      what  = $sformatf("%s copy %0d", `"REG`", COPY); \
+      width = $bits(DUT.u_sets.REG.g_copy[COPY].u_copy.copy_q); \
+      tick(); \
+      settle(); \
+      status_before = DUT.status_o; \
+      tmr_value = 64'(DUT.u_sets.REG.g_copy[COPY].u_copy.copy_q); \
+      tmr_value[$urandom_range(0, width - 1)] ^= 1'b1; \
+      tmr_upset = 1'b1; \
+      force DUT.u_sets.REG.g_copy[COPY].u_copy.copy_q = \
+          tmr_value[$bits(DUT.u_sets.REG.g_copy[COPY].u_copy.copy_q)-1:0]; \
+      settle(); \
+      check(ERR, {what, ": no error in the cycle of the upset"}); \
+      cycles = $urandom_range(1, 3); \
+      repeat (cycles) begin \
+        tick(); \
+        settle(); \
+        check(ERR, {what, ": error dropped while the copy differs"}); \
+      end \
+      tick(); \
+      release DUT.u_sets.REG.g_copy[COPY].u_copy.copy_q; \
+      tick(); \
+      settle(); \
+      tmr_upset = 1'b0; \
+      check(!ERR, {what, ": error after the copy was rewritten"}); \
+      check(DUT.status_o == status_before, {what, ": voted state moved"}); \
+      upsets++; \
+    end
+
+  `define TMR_COPIES(REG) \
+    `TMR_UPSET(u_dut, tmr_err, REG, 0) \
+    `TMR_UPSET(u_dut, tmr_err, REG, 1) \
+    `TMR_UPSET(u_dut, tmr_err, REG, 2)
+
+  task automatic run_tmr_checks();
+    int upsets = 0;
+    int cycles_before;
+    cycles_before = tmr_err_cycles;
+    `TMR_COPIES(u_valid)
+    `TMR_COPIES(u_loading)
+    `TMR_COPIES(u_degraded)
+    `TMR_COPIES(u_holds)
+    `TMR_COPIES(u_loading_set)
+    `TMR_COPIES(u_commit_fail)
+    `TMR_COPIES(u_unverified)
+    `TMR_COPIES(u_changed)
+    `TMR_COPIES(u_hold_result)
+    `TMR_UPSET(u_dut_r, r_tmr_err, u_degraded, 1)
+    `TMR_UPSET(u_dut_r, r_tmr_err, u_unverified, 2)
+    check(upsets == 29, "voted copy upsets");
+    $display("voted copies: %0d upsets, error output high in %0d cycles", upsets,
+             tmr_err_cycles - cycles_before);
+  endtask
+
+  `undef TMR_COPIES
+  `undef TMR_UPSET
+
   // SCRUBBER
   function automatic int walk_reads();
     return ClassSet * (WordChCrc + 1) + WordClassCrc + 1;
@@ -1104,6 +1288,13 @@ module tb_cstore;
     run_triple_checks();
     run_race_checks();
 
+    // READ MEETING A WRITE-BACK
+    run_meet_checks(1'b0, 3, 611, code_a[611]);
+    run_meet_checks(1'b1, 12, 200, code_cls[200]);
+
+    // VOTED COPIES
+    run_tmr_checks();
+
     // SCRUBBER SLOT
     run_arbiter_checks();
 
@@ -1407,12 +1598,13 @@ module tb_cstore;
     waited  = 0;
     settle();
     while (!arb_gnt[4] && waited < 2 * ScrubMaxWait) begin
-      check(arb_gnt == 5'b00001, "top requester not granted");
+      check(arb_gnt == 5'b00001 && !arb_starved, "top requester not granted");
       tick();
       settle();
       waited++;
     end
     check(waited == ScrubMaxWait - 1, $sformatf("scrubber slot after %0d cycles", waited));
+    check(arb_starved, "scrubber slot forced without starved_o");
     tick();
     settle();
     check(arb_gnt == 5'b00001, "top requester not granted after the scrubber slot");

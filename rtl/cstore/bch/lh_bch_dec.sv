@@ -20,7 +20,7 @@ module lh_bch_dec
   localparam syndrome_matrix_t Syndrome3Matrix = syndrome_matrix(3);
 
   // SYNDROMES
-  gf_t syndrome1, syndrome3, syndrome1_square, syndrome1_cube;
+  gf_t syndrome1, syndrome3, syndrome1_square;
   logic parity_odd;
 
   for (genvar r = 0; r < GfW; r++) begin : g_syndrome
@@ -31,17 +31,13 @@ module lh_bch_dec
   assign parity_odd = ^code_i;
   assign syndrome1_square = apply_matrix(SquareMatrix, syndrome1);
 
-  lh_gf64_mul u_cube (
-      .a_i(syndrome1_square),
-      .b_i(syndrome1),
-      .product_o(syndrome1_cube)
-  );
-
   // STAGE 1
-  // The locator is kept as S1 + S1^2 x + (S3 + S1^3) x^2 to avoid a division by S1.
+  // The locator is kept as S1 + S1^2 x + (S3 + S1^3) x^2 to avoid a division by S1. S3 is
+  // registered alone and the cube is formed after the register, because the macro's read takes
+  // most of this cycle.
   logic valid_q;
   logic parity_odd_q;
-  gf_t locator0_q, locator1_q, locator2_q;
+  gf_t locator0_q, locator1_q, syndrome3_q;
   logic [PayloadW-1:0] payload_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -54,10 +50,21 @@ module lh_bch_dec
       parity_odd_q <= parity_odd;
       locator0_q <= syndrome1;
       locator1_q <= syndrome1_square;
-      locator2_q <= syndrome3 ^ syndrome1_cube;
+      syndrome3_q <= syndrome3;
       payload_q <= code_i[PayloadW-1:0];
     end
   end
+
+  // CUBE
+  gf_t syndrome1_cube, locator2;
+
+  lh_gf64_mul u_cube (
+      .a_i(locator1_q),
+      .b_i(locator0_q),
+      .product_o(syndrome1_cube)
+  );
+
+  assign locator2 = syndrome3_q ^ syndrome1_cube;
 
   // CHIEN SEARCH
   // Position p is in error when the locator vanishes at alpha^-p. With S1 = 0 the locator has no
@@ -67,13 +74,13 @@ module lh_bch_dec
   logic root_found;
 
   assign locator0_zero = locator0_q == '0;
-  assign locator2_zero = locator2_q == '0;
+  assign locator2_zero = locator2 == '0;
 
   for (genvar p = 0; p < GfOrder; p++) begin : g_chien
     localparam gf_mat_t Step1 = scale_matrix(-p);
     localparam gf_mat_t Step2 = scale_matrix(-2 * p);
     gf_t value;
-    assign value   = locator0_q ^ apply_matrix(Step1, locator1_q) ^ apply_matrix(Step2, locator2_q);
+    assign value   = locator0_q ^ apply_matrix(Step1, locator1_q) ^ apply_matrix(Step2, locator2);
     assign root[p] = !locator0_zero && (value == '0);
   end
 
