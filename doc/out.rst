@@ -2,84 +2,168 @@ Registers and record output
 ===========================
 
 ``lh_out`` holds the APB4 register file and turns record descriptors from the scheduler into
-AXI4-Stream packets. It has four blocks: ``lh_out_regs`` (decode, configuration, counters,
-interrupt and store commands), ``lh_out_fmt`` (record formatter with the shared ``lh_crc32``), an eight
-word ``lh_fifo`` and ``lh_out_axis`` (registered stream output).
+AXI4-Stream packets. It has four blocks: ``lh_out_regs`` (APB timing, decode, configuration,
+counters, interrupt and store commands), ``lh_out_fmt`` (record formatter with the shared
+``lh_crc32`` and, in -R, the raw windows), an eight word ``lh_fifo`` and ``lh_out_axis``
+(registered stream output).
+
+APB timing
+----------
+
+Every access has one wait state, and we use it to keep the bus ports away from the read
+multiplexer and the voted registers. In the setup phase the address is decoded into one bit per
+register (126 slots), and the slot bits are captured together with the direction, the write
+data and a flag for full strobes. The first access cycle samples the registers, the store status
+and the log heads through an AND-OR multiplexer on the slot bits, and registers the read data,
+the error verdict, the write permission, the store word and the log pop. The second access
+cycle drives ``pready_o``, ``prdata_o`` and ``pslverr_o`` from those flops and commits a write
+through the slot bits, so the write becomes visible in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Cycle
+     - ``pready_o``
+     - ``lh_out_regs``
+   * - setup
+     - low
+     - decodes ``paddr_i`` into slots, captures them with ``pwrite_i``, ``pwdata_i`` and
+       ``pstrb_i == 4'hF``
+   * - first access
+     - low
+     - samples through the slot multiplexer, registers the response and the write flags
+   * - second access
+     - high (low while a word write waits)
+     - read data and error from flops, write enables, log pop, store word offered
+   * - next
+     - low
+     - written value visible, CS_CMD command on ``cs_cmd_valid_o``
+
+The capture flops have no reset. An access phase that is in progress at the end of reset, or
+that starts in the first cycle after it, had its setup phase while the block was still in
+reset, and it still needs its address. The phase flop is reset, so such an access completes one
+cycle after the end of reset at the earliest, and ``pready_o`` is low in reset.
+
+The only logic left between a bus input and a flop is the slot decode (a compare of ten
+address bits) and the strobe compare. ``pready_o`` depends on ``cs_wr_ready_i`` within the cycle, which is a short path
+from the store's buffer flag.
 
 Register file
 -------------
 
-Every access is decoded in its access phase from ``paddr_i[11:2]``, and the read data is a
-combinational multiplexer over voted values. A read returns what the registers hold in that
-cycle. We use no setup-phase capture, because an access phase in the first cycle after reset
-must return the ID while its setup phase was still in reset. ``pready_o`` is the synchronized
-reset ANDed with the write-buffer stall, and it is low only while a legal CS_WDATA_HI write
-meets ``cs_wr_ready_i`` low.
+Every writable field sits in its own ``lh_tmr_reg``, except that the four fields of RAW_SEL
+share one 18-bit register. There are 100 voted registers in -C and 102 in -R, because CLASS_CTRL
+is built only in -C and the three RAW registers only in -R. The registers of the other variant
+are not built, and their addresses complete with PSLVERR. CLASS_CTRL.ENABLE drives
+``cls_enable_o``, which is tied low in -R. Reserved bits are not stored.
 
-Every writable field sits in its own ``lh_tmr_reg``. Reserved bits are not stored. CNT_TMR adds
-one in every cycle in which any of the 99 voted registers of the file has a copy mismatch. The
-counters are plain 32-bit flops. CNT_BUS_ERR adds ``bus_err_i``, the others add one per pulse.
-IRQ_STATUS is voted as well. A cause that arrives in the cycle of a write-one-to-clear of its
-own bit stays set and is not lost.
+The configuration registers (CTRL, CH_EN, COINC, DELAY_WIN, IRQ_MASK, THRESH, HOLDOFF, FIR_TAP,
+CLASS_CTRL and the RAW registers) are placed in their own module, ``lh_out_cfg``, inside
+``lh_out_regs``. The store load registers and IRQ_STATUS stay in ``lh_out_regs``. We form the
+write enables of ``lh_out_cfg`` from the captured slot bits and the write flag of the second
+access cycle, so they are driven from flops and no path from ``paddr_i`` or
+``pwdata_i`` reaches the voted copies.
+
+CNT_TMR adds one in every cycle in which any copy of the file's own voted registers differs, or
+``sched_tmr_i`` or ``cs_tmr_i`` is high. Several causes in one cycle count once. The other
+counters are plain 32-bit flops. CNT_BUS_ERR adds ``bus_err_i``, the others add one per pulse. A
+read returns a counter as it was in the first access cycle, so a pulse in the setup cycle is
+seen and one in the first access cycle is not. IRQ_STATUS is voted as well. A cause that
+arrives in the cycle in which a write-one-to-clear of its own bit takes effect stays set.
 
 Store commands
 --------------
 
-CS_CMD, CS_WDATA_HI and their PSLVERR checks use ``cs_status_i``, which the store registers
-from its next state. A command leaves one cycle after its access phase through
-``cs_cmd_valid_o``. It reaches the store state at the end of that cycle, and the status is
-visible in the next one, which is the earliest access phase of the following transfer. A word
-write is handed to the store in its own access phase. The following accesses are refused in
+CS_CMD, CS_WDATA_HI and their PSLVERR checks use ``cs_status_i`` as it is in the first access
+cycle. The store registers its status from its next state, and a command leaves on
+``cs_cmd_valid_o`` in the cycle after its access phase, so the status of a command is visible
+from the first access cycle of the next transfer. The following accesses are refused in
 addition to those of the interface specification:
 
 * an OP other than 1 or 2;
 * a CS_WDATA_HI write while COMMIT_BUSY is 1, since the read-back would run over a changing set.
 
+A legal CS_WDATA_HI write is offered on ``cs_wr_valid_o`` from a flop in the second access cycle
+and held, with ``pready_o`` low, until ``cs_wr_ready_i``. CS_ADDR increments at that handshake.
 Reads of the write-only registers CS_CMD and CS_WDATA_HI return zero without an error.
 
-ERRLOG_DATA and ERRLOG_STATUS are read straight from the store's log FIFO. A completed read of
-ERRLOG_DATA pops the entry it returns through ``cs_log_pop_o``, and a refused write pops nothing.
-RING_ERRLOG_DATA and RING_ERRLOG_STATUS are read from the ring's log in the same way, with
-``ring_log_pop_o``. The logs are status, so the register file neither stores nor votes them.
+ERRLOG_DATA and RING_ERRLOG_DATA are read from the logs of the store and the ring. The pop flag
+is registered together with the read data, so a read pops exactly the entry it returns, and an
+entry that reaches an empty log after the first access cycle stays for the next read. A refused
+write pops nothing. The logs are status, so the register file neither stores nor votes them.
 
 Record path
 -----------
 
 The formatter takes a descriptor into its own registers when it starts a record, and then
 pushes one word per cycle into the FIFO while it has room. The CRC register advances with each
-body word, and its inverse follows as the last word with TLAST. A new descriptor is taken in
-the cycle the CRC word is pushed, so records follow each other without a gap. Each FIFO entry
-carries the word, TLAST and the record type, which the output stage needs to count the record
-and to set IRQ_STATUS bit 0 (event) or bit 1 (overflow) when the CRC word is accepted.
+word, and its inverse follows as the last word with TLAST. A new descriptor is taken in the
+cycle the CRC word is pushed, so records follow each other without a gap. EVENT_FLAGS carries
+bits 0 and 2 of the descriptor and the formatter's own bit 1, and its other bits are zero. Each
+FIFO entry carries the word, TLAST and the record type, which the output stage needs to count
+the record and to set IRQ_STATUS bit 0 (event) or bit 1 (overflow) when the CRC word is
+accepted.
 
 The output stage is one register. It loads from the FIFO whenever it is empty or its word is
-taken. A stalled sink therefore freezes data and TLAST and loses nothing. OUTPUT_IDLE is high
-when the formatter is idle, the FIFO is empty and no word is waiting.
+taken, so a stalled sink freezes data and TLAST and loses nothing. OUTPUT_IDLE is high when the
+formatter is idle, the FIFO is empty and no word is waiting.
 
-The raw windows of -R are not formatted yet, so every event record has LEN 54 and EVENT_FLAGS
-bit 1 is passed on as the descriptor gives it.
+Raw windows (-R)
+----------------
+
+In the cycle the descriptor is taken, every channel is compared with CH_MASK, its CH_FLAGS bits
+0, 3, 4 and 7, RAW_AMP_MIN (signed) and RAW_CHI2_MAX (unsigned), and the twelve results are
+registered together with MIN_CH and the record conditions (ENABLE, NO_PILEUP against the
+pile-up flag, event record). The count of qualifying channels and its compare with MIN_CH run
+from those flops, so the compares and the count fall in different cycles. A register write
+after the take does not change the selection.
+
+Word 0 is formed with EVENT_FLAGS bit 1 clear and LEN 54. For a selected record the two fields
+are corrected on the way to the FIFO, and their difference enters the CRC as a constant, which
+is exact because the CRC is linear. This keeps the channel count and the MIN_CH compare off the
+CRC path.
+
+A selected record carries EVENT_FLAGS bit 1 and LEN 12,343. ``raw_req_valid_o`` rises in the
+second cycle after the take with T on ``raw_req_t_o`` and holds until ``raw_req_ready_i``, so
+the ring can read ahead while words 0 to 52 leave. After word 52 the formatter passes the raw
+beats on: ``raw_ready_o`` is the FIFO's ready, and a ready sink with a source that is always
+valid gives one word per cycle. The formatter counts the 12,288 beats itself, and an assertion
+checks that ``raw_i.last`` comes with the last one. The trailer is captured with that beat and
+sent as ``{4'b0, unc, 4'b0, ovr}`` before the CRC.
+
+At most nine words lie between ``raw_ready_o`` and the sink (eight in the FIFO and one in the
+output register). When the formatter takes record word ``w``, word ``w - 9`` has been accepted,
+and the ring's read-ahead must count these nine words against the bound of the interface
+specification. A reset clears the formatter, the request, the FIFO and the output register, so
+the sink sees the packet end without TLAST.
 
 Verification
 ------------
 
-``make unit-out`` runs ``tb_out``, which drives a -C and a -R instance through an APB BFM and
-checks them against a register model written from the register map. ``prep.py`` writes 160
-random descriptors (40% overflow), and ``check.py`` rebuilds each record field by field with
-``zlib.crc32`` for the CRC. A random phase draws addresses, strobes and store states and
-checks every response against the map and the legality rules of the load protocol.
+``make unit-out`` runs ``tb_out``. It builds a -C and a -R instance on one bus and runs the
+whole sequence against each in turn, with a register model written from the register map and
+an APB BFM that checks the single wait state of every access. ``prep.py`` writes 160 random
+descriptors (40% overflow) and 43 raw window cases, and ``check.py`` rebuilds every record field
+by field, the raw selection, the raw words from the source's xorshift sequence and the CRC with
+``zlib.crc32``. The raw source takes a request after 0 to 4 cycles, offers its beats with 70%
+valid or in every cycle, and drives noise on the trailer outside the last beat.
 
-=========================================================  ================================
-Check                                                      Result
-=========================================================  ================================
-reset values, read-back of every RW register, outputs      pass
-first access phase after reset (read and write)            pass, ``pready_o`` after 2 edges
-PSLVERR: 902 unmapped words, RO writes, partial strobes    pass
-PSLVERR: every illegal store command of the spec           pass
-CS_WDATA_HI stalled by ``cs_wr_ready_i``                   pass, 4 wait cycles
-4,000 random accesses against random store states          pass
-counters, CNT_TMR under forced copy upsets, IRQ RW1C       pass
-records under five sink patterns, reset mid-record         70 + 89 records, 1 lost at reset
-error log: order, pop on read, empty log, RO writes        pass
-ring error log: the same checks, store log untouched       pass
-40 records, eager source, ready sink                       1,267 words in 1,267 cycles
-=========================================================  ================================
+=====================================================================  ==========================
+Check                                                                  Result
+=====================================================================  ==========================
+access in progress at the end of reset, access starting just after it  pass, one wait state each
+read sample point, write visible in the cycle after the access         pass
+reset values, read-back of every RW register, outputs                  pass, both variants
+PSLVERR: unmapped words, RO writes, partial strobes, other variant     pass, both variants
+PSLVERR: every illegal store command of the spec                       pass, both variants
+CS_WDATA_HI stalled by ``cs_wr_ready_i``, word offered from a flop     pass, 4 wait cycles
+4,000 random accesses against random store states, per variant         pass
+CNT_TMR: own copies, ``sched_tmr_i``, ``cs_tmr_i``, overlapping        pass
+records under five sink patterns, reset mid-record, per variant        70 + 89 records, 1 lost
+40 records, eager source, ready sink                                   1,267 words in 1,267 cycles
+raw selection edge cases and 12 random cases                           16 selected, 25 not
+raw record, ready sink, source valid in every cycle                    12,343 words in 12,343 cycles
+reset after 2 words and inside the raw windows                         pass
+error logs: order, pop on read, late entry, raw reader                 pass
+=====================================================================  ==========================

@@ -5,7 +5,23 @@ lh_sched scheduler
 per enabled channel and hands record descriptors to ``lh_out`` in sequence order. The arrival
 pipeline sits in ``lh_sched_admit``, the 16 entries with their runs, pile-up compares, start
 pointer, lock and descriptor output in ``lh_sched_queue``, and the dispatcher with its retries,
-the four pass ids and two result slots in ``lh_sched_pass``.
+the four pass ids and two result slots in ``lh_sched_pass``. The parameter ``Variant`` adds the
+readout register ``R`` of -R to the admission and nothing else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``rec_valid_o``, ``rec_hdr_o``, ``rec_ch_o``
+     - out
+     - Descriptor of the head record, straight from the output register.
+   * - ``tmr_err_o``
+     - out
+     - High in every cycle in which a copy of the arrival or the record sequence counter
+       differs from the other two.
 
 Normal operation
 ----------------
@@ -13,9 +29,14 @@ Normal operation
 We register every event with its charge ``C``, ``T + 1537``, ``T + 1537 + C`` and the latest
 start that still meets the deadline with the re-run reserve ``RETRY``. In the next cycle all
 compares against ``B`` and the raised value run in parallel and a multiplexer picks the
-outcome, so the admission path is one subtract deep. An admitted event takes the tail entry.
-A refused one joins the run of the last entry, or takes a run-only entry when the queue is
-empty.
+outcome, so the admission path is one subtract deep. The decision is registered once more
+before it reaches the queue, because its write enables fan out to every field of all 16
+entries. In the cycle after the decision an admitted event takes the tail entry, and a refused
+one joins the run of the last entry, or takes a run-only entry when the queue is empty. Queue
+space is judged on the entries in use plus the one still on its way, from a flag registered
+out of the count and the decision of the cycle before. A mark or trigger is compared with that
+arrival as well as with the entries, so pile-up flags and runs come out as with a single
+stage.
 
 Starts are tried once per period. The compares against ``now`` are registered in the cycle
 ``period_start_i`` is high and the event at the start pointer starts in the following cycle if
@@ -23,12 +44,40 @@ the dispatcher is idle and a result slot is free. A late event needs no slot. Th
 then sends ``hold_req_o`` for the lowest remaining channel, offers the pass once
 ``hold_ok_i`` is seen, and moves on when the ring takes it.
 
-A descriptor is offered once every enabled channel is final, and frees its result slot when it
-is taken. Channels of an event may turn final in any order, because of retries, but descriptors
-still leave in sequence order. While both slots wait on the output no event starts, and waiting
-events turn late. An event record is also held until ``now`` of the cycle before reaches
-``T + 1672``, because a mark can arrive ``8 * 15 + 16`` periods after its firing, later than a
-short event finishes.
+A descriptor is loaded into the output register once every enabled channel is final, and
+frees its result slot when it is taken. The queue state moves on only at the output handshake,
+and the next descriptor is loaded in the cycle after, so one idle cycle follows every record.
+The wide fields of the head are selected with a one-hot copy of the head pointer, which keeps
+each select bit to one entry's fields. Channels of an event may turn final in any order,
+because of retries, but descriptors still leave in sequence order. While both slots wait on
+the output no event starts, and waiting events turn late. An event record is also loaded only
+once ``now`` of the cycle before has reached ``T + 1672``, because a mark can arrive
+``8 * 15 + 16`` periods after its firing, later than a short event finishes. A mark compared in
+the load cycle still sets the pile-up flag of the loaded record.
+
+Raw readout charge (-R)
+-----------------------
+
+In -R every admitted event also books its raw readout in ``R``, after its own finish plus
+``RETRY``. The arrival is admitted only if the readout ends before ``T + 3584``, and ``R`` then
+takes that end. ``R`` is not raised at period starts, so the scheduler needs nothing from the
+record formatter.
+
+The start has three candidates, so every compare of ``finish + RETRY`` against ``R`` and of
+the readout end against the deadline is formed from registers in parallel, and the start
+decision only selects among them. The admission compare stays one three-input add deep in -R.
+
+In a cycle without an admission, ``R`` is set to ``now`` if it has fallen behind. This changes
+no decision, because ``finish + RETRY`` is always later than ``now``. Without it, ``R`` would
+fall more than 2^31 periods behind after about 72 minutes without an admission, and the
+modulo compares would then place it in the future and refuse every arrival.
+
+Voted copies
+------------
+
+The arrival sequence counter in ``lh_sched_admit`` and the record sequence counter in
+``lh_sched_queue`` are the scheduler's triple-voted registers. ``tmr_err_o`` is the OR of their
+mismatch outputs, without a register, and ``lh_out`` counts it in CNT_TMR.
 
 Retries
 -------
@@ -93,9 +142,10 @@ The testbench reference follows these rules, which the specification leaves open
      - The first channel resolved (pass taken or hold refused) gives back ``FIRST_PASS``, every
        later one ``PASS``.
    * - Queue space and run joins
-     - An arrival in cycle ``a`` sees every entry freed by a descriptor taken up to ``a``. A
-       refusal that joins the last entry keeps it even if its last descriptor is taken in
-       cycle ``a + 1``.
+     - An arrival in cycle ``a`` sees every entry freed by a descriptor taken up to ``a``, and
+       the entry of every earlier arrival. A refusal joins the last entry as it is after the
+       descriptors taken up to ``a + 1``, and keeps that entry even if its last descriptor is
+       taken in cycle ``a + 2``. The start pointer sees the new entry from ``a + 3``.
    * - Start
      - In cycle ``p + 1``, if the previous event resolved its last channel by ``p``, a slot
        was freed by ``p`` and no retry waits or is offered in ``p + 1``. The late check uses
@@ -109,8 +159,9 @@ The testbench reference follows these rules, which the specification leaves open
      - ``W`` also counts ``RETRY`` for every re-run whose failed first result arrived before
        ``p`` and whose own result did not, unless an overrun dropped it before ``p``.
    * - Pile-up
-     - A mark or trigger arriving in cycle ``a`` flags every queued event whose descriptor was
-       not offered by ``a + 1``. The latest pulse register keeps the largest index seen.
+     - A mark or trigger arriving in cycle ``a`` flags every admitted event whose descriptor was
+       not offered by ``a + 1``, including one that arrived in ``a - 1``. The latest pulse
+       register keeps the largest index seen.
    * - Overrun
      - ``overrun_i`` applies to the event published on ``lock_sidx_o`` in the cycle before,
        which matches the ring's registered compare. A result, stat or hold answer of the
@@ -143,11 +194,14 @@ that were retried.
 Testbench
 ---------
 
-``tb_sched`` drives the stimulus from ``prep.py`` with behavioural ring, filter and store
-responders and a backpressuring record sink, at 64 cycles per period, and logs every transfer.
-``check.py`` replays the log through a reference of the rules above and compares every
-descriptor field, hold, pass, retry offer, release, lock value, counter pulse, ``seq_next_o``
-and ``EVENT_CYCLES``. It also requires every hold request and retry offer in the exact cycle
+``tb_sched`` holds two copies of ``sched_bench``, one per variant, each with its own stimulus
+from ``prep.py`` and its own log. A bench drives behavioural ring, filter and store responders
+and a backpressuring record sink at 64 cycles per period, and logs every transfer. Its
+formatter model stays busy for a set number of cycles after each event record it takes and
+refuses records meanwhile. ``check.py`` replays each log through a reference of the rules
+above, with ``R`` for the -R log, and compares every descriptor field, hold, pass, retry
+offer, release, lock value, counter pulse, ``seq_next_o``, ``EVENT_CYCLES`` and the cycles in
+which ``tmr_err_o`` is high. It also requires every hold request and retry offer in the exact cycle
 the rules give, every offer, take and withdrawal on the right side of the read deadline, and an
 empty queue before the resets at the end. It checks the charge claim
 of every event that issued a pass and prints the smallest margin, with and without re-runs.
@@ -155,7 +209,9 @@ The run fails if it has no arrival refused by the re-run reserve alone, no admis
 period inside the reserve, no refusal exactly at it, or no retried event that ends later than
 ``C + r * PASS`` would allow. It also fails without an offer judged in the last allowed period,
 a pass taken in the first cycle of the next period, a withdrawn pass and a withdrawn re-run,
-and a cut before a hold, after a hold and at a re-run pick.
+and a cut before a hold, after a hold and at a re-run pick. The -R run fails unless a readout
+ends exactly in ``T + 3583`` and one would end in ``T + 3584``, each once behind its own
+finish and once behind ``R``.
 
 The scenarios cover refusal runs, back-to-back arrivals, a full queue with one channel every
 90 periods, late starts under a stalled output, pile-up on both window edges and out of order,
@@ -181,6 +237,25 @@ results and 2% of the stats at random. The retry scenarios add:
 * frequent failures with the record output taking one cycle in seven;
 * a reset while a retry waits.
 
+Both benches force each copy of each voted counter to the inverse of the voted value for one
+cycle, while arrivals and records go on. ``tmr_err_o`` must be high in exactly the cycle after
+each force, and the counters must keep counting.
+
+The -R bench runs the basic, pile-up, join race, refusal, stalled output, retry position,
+random mix and reset scenarios as well, and adds:
+
+* twelve-channel arrivals in one period with ``B = R = now``, the first ending its readout in
+  ``T + 3583`` behind its own finish and the second in ``T + 3584``, refused although its
+  finish leaves 100 periods;
+* a twelve-channel and two one-channel arrivals in one period with ``B = R = now``. The first
+  readout ends in ``T + 3583`` behind its own finish. The second waits for ``R`` and ends in
+  ``T + 3583``, and the third would wait for ``R`` and end in ``T + 3584``, so it is refused
+  although its ``finish + RETRY`` leaves 180 periods;
+* a formatter busy for 200 to 12,000 cycles after every event record under random arrivals.
+
+The two edge scenarios judge their arrivals 2,800 to 3,100 periods after ``T``. ``R`` can
+decide an admission only that late, and ``lh_front`` never delivers such an arrival.
+
 The read deadline scenarios start each event in the last period that passes the late check,
 while two short events hold both result slots on a stalled output:
 
@@ -195,4 +270,42 @@ while two short events hold both result slots on a stalled output:
   cut before the offer, and one whose first pass is still offered when that period opens.
 
 The latest pulse register is dropped once it is 65,536 periods behind ``now``, which no test
-reaches.
+reaches. No test runs 2^31 periods without an admission either, so the wrap that the pull of
+``R`` up to ``now`` guards against is not exercised.
+
+Results
+-------
+
+``make unit-sched`` with seed 1 gave the following records and cases, with no mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - -C
+     - -R
+   * - Records checked (event, late, refused)
+     - 269 (217, 9, 43)
+     - 187 (135, 13, 39)
+   * - Event records flagged pile-up
+     - 205
+     - 129
+   * - Re-runs taken by the ring
+     - 100
+     - 70
+   * - Smallest claim margin without and with re-runs (periods)
+     - 12, 60
+     - 53, 166
+   * - Readouts ending in ``T + 3583``, admitted (own finish, ``R``)
+     - none
+     - 2, 1
+   * - Readouts ending in ``T + 3584``, refused (own finish, ``R``)
+     - none
+     - 1, 1
+   * - Arrivals refused by ``R`` alone
+     - none
+     - 14
+   * - Voted copies forced, each seen on ``tmr_err_o`` in the next cycle
+     - 6
+     - 6

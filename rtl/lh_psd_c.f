@@ -71,6 +71,7 @@ rtl/class/lh_class_core.sv
 rtl/class/lh_class.sv
 rtl/out/lh_out.sv
 rtl/out/lh_out_axis.sv
+rtl/out/lh_out_cfg.sv
 rtl/out/lh_out_fmt.sv
 rtl/out/lh_out_regs.sv
 rtl/top/lh_top.sv

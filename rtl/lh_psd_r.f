@@ -67,6 +67,7 @@ rtl/cstore/lh_cstore_scrub.sv
 rtl/cstore/lh_cstore_sets.sv
 rtl/out/lh_out.sv
 rtl/out/lh_out_axis.sv
+rtl/out/lh_out_cfg.sv
 rtl/out/lh_out_fmt.sv
 rtl/out/lh_out_regs.sv
 rtl/top/lh_top.sv

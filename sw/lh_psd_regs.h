@@ -13,6 +13,10 @@
 #define LH_PSD_IRQ_MASK        0x020u
 #define LH_PSD_SEQ_NEXT        0x024u
 #define LH_PSD_EVENT_CYCLES    0x028u
+#define LH_PSD_CLASS_CTRL      0x02Cu  /* -C only */
+#define LH_PSD_RAW_SEL         0x030u  /* -R only */
+#define LH_PSD_RAW_AMP_MIN     0x034u  /* -R only */
+#define LH_PSD_RAW_CHI2_MAX    0x038u  /* -R only */
 #define LH_PSD_THRESH(c)       (0x040u + 4u * (unsigned)(c))
 #define LH_PSD_HOLDOFF(c)      (0x080u + 4u * (unsigned)(c))
 #define LH_PSD_FIR_TAP(k)      (0x100u + 4u * (unsigned)(k))
@@ -71,6 +75,16 @@
 #define LH_PSD_IRQ_LOAD_DONE          (1u << 2)
 #define LH_PSD_IRQ_LOAD_FAILED        (1u << 3)
 
+/* Classifier and raw window selection */
+#define LH_PSD_CLASS_CTRL_ENABLE      (1u << 0)
+#define LH_PSD_RAW_SEL_ENABLE         (1u << 0)
+#define LH_PSD_RAW_SEL_NO_PILEUP      (1u << 1)
+#define LH_PSD_RAW_SEL_MIN_CH_SHIFT   8
+#define LH_PSD_RAW_SEL_MIN_CH_MASK    (0xFu << 8)
+#define LH_PSD_RAW_SEL_CH_MASK_SHIFT  16
+#define LH_PSD_RAW_SEL_CH_MASK_MASK   (0xFFFu << 16)
+#define LH_PSD_RAW_SEL_RESET          0x0FFF0000u
+
 /* Coefficient store loads */
 #define LH_PSD_CS_CMD_SET_SHIFT       0
 #define LH_PSD_CS_CMD_SET_MASK        (0xFu << 0)
@@ -115,6 +129,7 @@
 #define LH_PSD_RING_ERRLOG_VALID      (1u << 31)
 #define LH_PSD_RING_ERRLOG_READER_SHIFT 28
 #define LH_PSD_RING_ERRLOG_READER_MASK (0x3u << 28)
+#define LH_PSD_RING_ERRLOG_READER_RAW 0u
 #define LH_PSD_RING_ERRLOG_READER_WINDOW 1u
 #define LH_PSD_RING_ERRLOG_READER_BASELINE 2u
 #define LH_PSD_RING_ERRLOG_READER_SCRUB 3u
@@ -154,6 +169,16 @@
 #define LH_PSD_REC_CHI2(c)            (6u + 4u * (unsigned)(c))
 #define LH_PSD_REC_DELAY_BASE(c)      (7u + 4u * (unsigned)(c))
 #define LH_PSD_REC_CH_FLAGS(c)        (8u + 4u * (unsigned)(c))
+#define LH_PSD_REC_RAW_LEN            12343u
+#define LH_PSD_REC_RAW_WORDS_PER_CH   1024u
+#define LH_PSD_REC_RAW(c, i)          (53u + 1024u * (unsigned)(c) + (unsigned)(i))
+#define LH_PSD_REC_RAW_TRAILER        12341u
+#define LH_PSD_RAW_SAMPLE_LO_MASK     0xFFFFu
+#define LH_PSD_RAW_SAMPLE_HI_SHIFT    16
+#define LH_PSD_RAW_TRAILER_OVR_SHIFT  0
+#define LH_PSD_RAW_TRAILER_OVR_MASK   (0xFFFu << 0)
+#define LH_PSD_RAW_TRAILER_UNC_SHIFT  16
+#define LH_PSD_RAW_TRAILER_UNC_MASK   (0xFFFu << 16)
 #define LH_PSD_CH_FLAG_NO_COEF        (1u << 0)
 #define LH_PSD_CH_FLAG_DEGRADED       (1u << 1)
 #define LH_PSD_CH_FLAG_UNCORRECTABLE  (1u << 2)

@@ -13,6 +13,7 @@ module lh_apb_master
     input  logic [        31:0] prdata_i,
     input  logic                pready_i,
     input  logic                pslverr_i,
+    input  logic                irq_i,
     output logic                done_o,
     output logic [        63:0] completed_o
 );
@@ -22,7 +23,8 @@ module lh_apb_master
     OpRead = 1,
     OpReadRecord = 2,
     OpWriteError = 3,
-    OpReadError = 4
+    OpReadError = 4,
+    OpIrq = 5  // irq_o compared with bit 0 of the data at the op's falling edge
   } op_e;
 
   string case_dir;
@@ -31,10 +33,23 @@ module lh_apb_master
   longint reset_start[$];
   longint reset_end[$];  // first cycle after the end of reset
 
-  // one transfer, called at a falling edge, returns at the next falling edge
+  function automatic int reset_of(input longint edge_index);
+    foreach (reset_start[i]) begin
+      if (edge_index >= reset_start[i] && edge_index < reset_end[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // one transfer, called at a falling edge, returns at the falling edge after pready_i
+  // An access phase that starts outside reset must wait once, and one that starts inside a
+  // reset must not complete before the first ordinary cycle after it.
   task automatic transfer(input logic is_write, input logic [ApbAddrW-1:0] addr,
                           input logic [31:0] data, input logic [3:0] strb,
-                          output logic [31:0] read_data, output logic error);
+                          output logic [31:0] read_data, output logic error,
+                          output longint done_edge);
+    longint first_edge;
+    int in_reset;
+
     psel_o = 1'b1;
     penable_o = 1'b0;
     pwrite_o = is_write;
@@ -43,7 +58,17 @@ module lh_apb_master
     pstrb_o = is_write ? strb : 4'h0;
     @(negedge clk_i);
     penable_o = 1'b1;
-    do @(posedge clk_i); while (!pready_i);
+    first_edge = longint'(cycle_i);
+    in_reset = reset_of(first_edge);
+    @(posedge clk_i);
+    if (pready_i && in_reset < 0)
+      $display("TB_ERROR %0d apb access at 0x%03x completed without its wait state", cycle_i,
+               addr);
+    while (!pready_i) @(posedge clk_i);
+    done_edge = longint'(cycle_i);
+    if (in_reset >= 0 && done_edge < reset_end[in_reset])
+      $display("TB_ERROR %0d apb access at 0x%03x begun in reset completed before cycle %0d",
+               done_edge, addr, reset_end[in_reset]);
     read_data = prdata_i;
     error = pslverr_i;
     @(negedge clk_i);
@@ -66,6 +91,7 @@ module lh_apb_master
     logic [31:0] read_data;
     logic error;
     logic expect_error;
+    longint done_edge;
 
     paddr_o = '0;
     psel_o = 1'b0;
@@ -110,12 +136,22 @@ module lh_apb_master
         end
       end
 
+      if (op == OpIrq) begin
+        if (irq_i !== data[0])
+          $display("TB_ERROR %0d apb op %0d: irq_o %0d, expected %0d", cycle_i, index, irq_i,
+                   data[0]);
+        index++;
+        completed_o = completed_o + 1;
+        continue;
+      end
+
       expect_error = (op == OpWriteError) || (op == OpReadError);
 
       case (op)
-        OpWrite, OpWriteError: transfer(1'b1, addr[ApbAddrW-1:0], data, strb, read_data, error);
+        OpWrite, OpWriteError:
+        transfer(1'b1, addr[ApbAddrW-1:0], data, strb, read_data, error, done_edge);
         OpRead, OpReadRecord, OpReadError:
-        transfer(1'b0, addr[ApbAddrW-1:0], data, strb, read_data, error);
+        transfer(1'b0, addr[ApbAddrW-1:0], data, strb, read_data, error, done_edge);
         default: $fatal(1, "TB_ERROR unknown APB op %0d", op);
       endcase
 
@@ -140,7 +176,8 @@ module lh_apb_master
             mask
         );
       if (op == OpReadRecord)
-        $fdisplay(reads_fd, "%0d %0d %03x %08x %0d", index, cycle_i, addr, read_data, error);
+        $fdisplay(reads_fd, "%0d %0d %03x %08x %0d %0d", index, cycle_i, addr, read_data, error,
+                  done_edge);
 
       index++;
       completed_o = completed_o + 1;

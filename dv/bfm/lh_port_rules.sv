@@ -50,10 +50,26 @@ module lh_port_rules
         irq_i
     );
 
-  // PREADY OUTSIDE RESET
-  a_pready_high :
-  assert property (@(posedge clk_i) (!in_reset && !wdata_hi_access) |-> pready_i)
-  else $display("TB_ERROR %0d pready low outside reset and outside a CS_WDATA_HI write", cycle_i);
+  // WAIT STATE
+  // pready_o is low outside access phases, and high in the second cycle of one unless a
+  // CS_WDATA_HI write waits for the store. An access phase that began in reset has no bound.
+  logic [1:0] access_age;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) access_age <= 2'd3;
+    else if (!(psel_i && penable_i) || pready_i) access_age <= '0;
+    else if (in_reset) access_age <= 2'd3;
+    else if (access_age != 2'd3) access_age <= access_age + 2'd1;
+  end
+
+  a_pready_idle :
+  assert property (@(posedge clk_i) (!(psel_i && penable_i) && cycle_i != 0) |-> !pready_i)
+  else $display("TB_ERROR %0d pready high outside an access phase", cycle_i);
+
+  a_pready_second :
+  assert property (@(posedge clk_i) (!in_reset && psel_i && penable_i && access_age == 2'd1
+                                      && !wdata_hi_access) |-> pready_i)
+  else $display("TB_ERROR %0d pready low in the second cycle of an access phase", cycle_i);
 
   // INTERRUPT MASK
   // irq_o is the OR of IRQ_STATUS & IRQ_MASK, so it must stay low while the mask is zero. One

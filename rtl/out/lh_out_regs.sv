@@ -22,6 +22,8 @@ module lh_out_regs
     output logic          [        ThrW-1:0] thresh_o        [  NumCh],
     output logic          [    HoldoffW-1:0] holdoff_o       [  NumCh],
     output logic          [     FirTapW-1:0] fir_tap_o       [FirTaps],
+    output logic                             cls_enable_o,
+    output lh_raw_sel_t                      raw_sel_o,
     output logic                             cs_cmd_valid_o,
     output lh_cs_cmd_t                       cs_cmd_o,
     output logic                             cs_wr_valid_o,
@@ -52,14 +54,22 @@ module lh_out_regs
     input  logic          [RingLogLostW-1:0] ring_log_lost_i,
     input  logic                             retry_i,
     input  logic                             check_fail_i,
+    input  logic                             sched_tmr_i,
+    input  logic                             cs_tmr_i,
     input  logic                             event_sent_i,
     input  logic                             overflow_sent_i
 );
 
   localparam int unsigned IrqW = 4;
   localparam int unsigned CntW = 32;
-  localparam int unsigned TapIdxW = $clog2(FirTaps);
-  localparam int unsigned NumTmr = 11 + 2 * NumCh + FirTaps;
+
+  // voted register slots for the mismatch vector
+  localparam int unsigned TmrCsAddr = 0;
+  localparam int unsigned TmrCsWdataLo = 1;
+  localparam int unsigned TmrCsCrc = 2;
+  localparam int unsigned TmrIrqStatus = 3;
+  localparam int unsigned TmrCfg = 4;  // any configuration register
+  localparam int unsigned NumTmr = 5;
 
   // irq causes
   localparam int unsigned IrqEventSent = 0;
@@ -82,33 +92,96 @@ module lh_out_regs
   } cnt_e;
   localparam int unsigned NumCnt = 10;
 
+  // register slots, one bit each in the captured decode
+  localparam int unsigned SlotId = 0;
+  localparam int unsigned SlotConfig = 1;
+  localparam int unsigned SlotCtrl = 2;
+  localparam int unsigned SlotChEn = 3;
+  localparam int unsigned SlotCoinc = 4;
+  localparam int unsigned SlotDelayWin = 5;
+  localparam int unsigned SlotStatus = 6;
+  localparam int unsigned SlotIrqStatus = 7;
+  localparam int unsigned SlotIrqMask = 8;
+  localparam int unsigned SlotSeqNext = 9;
+  localparam int unsigned SlotEventCycles = 10;
+  localparam int unsigned SlotClassCtrl = 11;
+  localparam int unsigned SlotRawSel = 12;
+  localparam int unsigned SlotRawAmpMin = 13;
+  localparam int unsigned SlotRawChi2Max = 14;
+  localparam int unsigned SlotThresh = 15;
+  localparam int unsigned SlotHoldoff = SlotThresh + NumCh;
+  localparam int unsigned SlotTap = SlotHoldoff + NumCh;
+  localparam int unsigned SlotCnt = SlotTap + FirTaps;
+  localparam int unsigned SlotCsCmd = SlotCnt + NumCnt;
+  localparam int unsigned SlotCsAddr = SlotCsCmd + 1;
+  localparam int unsigned SlotCsWdataLo = SlotCsCmd + 2;
+  localparam int unsigned SlotCsWdataHi = SlotCsCmd + 3;
+  localparam int unsigned SlotCsCrc = SlotCsCmd + 4;
+  localparam int unsigned SlotCsStatus = SlotCsCmd + 5;
+  localparam int unsigned SlotSetValid = SlotCsCmd + 6;
+  localparam int unsigned SlotSetLoading = SlotCsCmd + 7;
+  localparam int unsigned SlotSetDegraded = SlotCsCmd + 8;
+  localparam int unsigned SlotErrLogData = SlotCsCmd + 9;
+  localparam int unsigned SlotErrLogStatus = SlotCsCmd + 10;
+  localparam int unsigned SlotRingLogData = SlotCsCmd + 11;
+  localparam int unsigned SlotRingLogStatus = SlotCsCmd + 12;
+  localparam int unsigned NumSlots = SlotCsCmd + 13;
+
+  function automatic logic [NumSlots-1:0] writable_slots();
+    logic [NumSlots-1:0] mask;
+    mask = '0;
+    mask[SlotCtrl] = 1'b1;
+    mask[SlotChEn] = 1'b1;
+    mask[SlotCoinc] = 1'b1;
+    mask[SlotDelayWin] = 1'b1;
+    mask[SlotIrqStatus] = 1'b1;
+    mask[SlotIrqMask] = 1'b1;
+    mask[SlotClassCtrl] = 1'b1;
+    mask[SlotRawSel] = 1'b1;
+    mask[SlotRawAmpMin] = 1'b1;
+    mask[SlotRawChi2Max] = 1'b1;
+    mask[SlotCnt-1:SlotThresh] = '1;
+    mask[SlotCsCrc:SlotCsCmd] = '1;
+    return mask;
+  endfunction
+
+  localparam logic [NumSlots-1:0] WritableSlots = writable_slots();
+
+  // setup capture
   logic [ApbAddrW-1:0] addr;
+  logic [NumSlots-1:0] hit;
+  logic [NumSlots-1:0] hit_q;
+  logic write_q;
+  logic [31:0] wdata_q;
+  logic strobe_full_q;
+
+  // access phase
+  logic setup;
   logic access;
-  logic write_access;
-  logic read_access;
+  logic access_first;
+  logic phase_q;
+  logic [31:0] rdata_q;
+  logic err_q;
+  logic write_ok_q;
   logic write_fire;
+  logic wr_valid_q;
+  lh_cs_wr_t wr_q;
+  logic wr_done;
+  logic cs_log_pop_q;
+  logic ring_log_pop_q;
+
+  // decode of the captured address
   logic mapped;
   logic writable;
   logic cmd_illegal;
   logic wdata_hi_illegal;
   logic [SetWordW-1:0] loading_crc_word;
-  logic strobe_partial;
   logic access_err;
   logic [31:0] rdata;
-
-  logic thresh_hit;
-  logic holdoff_hit;
-  logic tap_hit;
-  logic [ChW-1:0] ch_index;
-  logic [TapIdxW-1:0] tap_index;
+  logic [31:0] slot_value[NumSlots];
 
   // voted registers
-  logic ctrl_run;
-  logic [NumCh-1:0] ch_en;
-  logic [CoincW-1:0] coinc_win;
-  logic [ChW-1:0] coinc_mult;
-  logic [DelayW11-1:0] delay_min;
-  logic [DelayW11-1:0] delay_max;
+  lh_cfg_t cfg;
   logic [IrqW-1:0] irq_status;
   logic [IrqW-1:0] irq_mask;
   logic [IrqW-1:0] irq_status_d;
@@ -121,6 +194,8 @@ module lh_out_regs
   logic cs_addr_we;
   logic [31:0] cs_wdata_lo;
   logic [31:0] cs_crc;
+  logic class_enable;
+  lh_raw_sel_t raw_sel;
   logic [NumTmr-1:0] tmr_mismatch;
 
   logic [CntW-1:0] cnt_q[NumCnt];
@@ -132,134 +207,145 @@ module lh_out_regs
   lh_cs_op_e cmd_op_q;
   logic [SetIdW-1:0] cmd_set_q;
 
-  // DECODE
+  // APB PHASES
   assign addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign write_access = access && pwrite_i;
-  assign read_access = access && !pwrite_i;
+  assign access_first = access && !phase_q;
 
-  assign thresh_hit = (addr[ApbAddrW-1:6] == RegThreshBase[ApbAddrW-1:6]) &&
-      (addr[5:2] < ChW'(NumCh));
-  assign holdoff_hit = (addr[ApbAddrW-1:6] == RegHoldoffBase[ApbAddrW-1:6]) &&
-      (addr[5:2] < ChW'(NumCh));
-  assign tap_hit = (addr[ApbAddrW-1:8] == RegFirTapBase[ApbAddrW-1:8]);
-  assign ch_index = addr[5:2];
-  assign tap_index = addr[7:2];
+  // The setup capture has no reset. An access phase that is in progress at the end of reset, or
+  // starts in the first cycle after it, had its setup phase while the block was still in reset.
+  always_ff @(posedge clk_i) begin
+    if (setup) begin
+      hit_q <= hit;
+      write_q <= pwrite_i;
+      wdata_q <= pwdata_i;
+      strobe_full_q <= (pstrb_i == 4'hF);
+    end
+  end
+
+  // DECODE
+  always_comb begin
+    hit = '0;
+    hit[SlotId] = (addr == RegId);
+    hit[SlotConfig] = (addr == RegConfig);
+    hit[SlotCtrl] = (addr == RegCtrl);
+    hit[SlotChEn] = (addr == RegChEn);
+    hit[SlotCoinc] = (addr == RegCoinc);
+    hit[SlotDelayWin] = (addr == RegDelayWin);
+    hit[SlotStatus] = (addr == RegStatus);
+    hit[SlotIrqStatus] = (addr == RegIrqStatus);
+    hit[SlotIrqMask] = (addr == RegIrqMask);
+    hit[SlotSeqNext] = (addr == RegSeqNext);
+    hit[SlotEventCycles] = (addr == RegEventCycles);
+    hit[SlotClassCtrl] = (Variant == VariantC) && (addr == RegClassCtrl);
+    hit[SlotRawSel] = (Variant == VariantR) && (addr == RegRawSel);
+    hit[SlotRawAmpMin] = (Variant == VariantR) && (addr == RegRawAmpMin);
+    hit[SlotRawChi2Max] = (Variant == VariantR) && (addr == RegRawChi2Max);
+    for (int c = 0; c < NumCh; c++) begin
+      hit[SlotThresh+c]  = (addr == RegThreshBase + ApbAddrW'(4 * c));
+      hit[SlotHoldoff+c] = (addr == RegHoldoffBase + ApbAddrW'(4 * c));
+    end
+    for (int k = 0; k < FirTaps; k++) begin
+      hit[SlotTap+k] = (addr == RegFirTapBase + ApbAddrW'(4 * k));
+    end
+    for (int i = 0; i < NumCnt; i++) begin
+      hit[SlotCnt+i] = (addr == RegCntEvents + ApbAddrW'(4 * i));
+    end
+    hit[SlotCsCmd] = (addr == RegCsCmd);
+    hit[SlotCsAddr] = (addr == RegCsAddr);
+    hit[SlotCsWdataLo] = (addr == RegCsWdataLo);
+    hit[SlotCsWdataHi] = (addr == RegCsWdataHi);
+    hit[SlotCsCrc] = (addr == RegCsCrc);
+    hit[SlotCsStatus] = (addr == RegCsStatus);
+    hit[SlotSetValid] = (addr == RegSetValid);
+    hit[SlotSetLoading] = (addr == RegSetLoading);
+    hit[SlotSetDegraded] = (addr == RegSetDegraded);
+    hit[SlotErrLogData] = (addr == RegErrLogData);
+    hit[SlotErrLogStatus] = (addr == RegErrLogStatus);
+    hit[SlotRingLogData] = (addr == RegRingLogData);
+    hit[SlotRingLogStatus] = (addr == RegRingLogStatus);
+  end
+
+  assign mapped   = |hit_q;
+  assign writable = |(hit_q & WritableSlots);
 
   // READ MUX
   always_comb begin
-    mapped = 1'b1;
-    writable = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_value[s] = '0;
+    end
+    slot_value[SlotId] = IdValue;
+    slot_value[SlotConfig][0] = (Variant == VariantR);
+    slot_value[SlotConfig][15:8] = 8'(NumCh);
+    slot_value[SlotCtrl][0] = cfg.run;
+    slot_value[SlotChEn][NumCh-1:0] = cfg.ch_en;
+    slot_value[SlotCoinc][3:0] = cfg.coinc_win;
+    slot_value[SlotCoinc][11:8] = cfg.coinc_mult;
+    slot_value[SlotDelayWin][10:0] = cfg.delay_min;
+    slot_value[SlotDelayWin][26:16] = cfg.delay_max;
+    slot_value[SlotStatus][2:0] = {output_idle_i, queue_empty_i, armed_i};
+    slot_value[SlotIrqStatus][IrqW-1:0] = irq_status;
+    slot_value[SlotIrqMask][IrqW-1:0] = irq_mask;
+    slot_value[SlotSeqNext] = seq_next_i;
+    slot_value[SlotEventCycles] = event_cycles_i;
+    slot_value[SlotClassCtrl][0] = class_enable;
+    slot_value[SlotRawSel][0] = raw_sel.enable;
+    slot_value[SlotRawSel][1] = raw_sel.no_pileup;
+    slot_value[SlotRawSel][11:8] = raw_sel.min_ch;
+    slot_value[SlotRawSel][27:16] = raw_sel.ch_mask;
+    slot_value[SlotRawAmpMin] = raw_sel.amp_min;
+    slot_value[SlotRawChi2Max] = raw_sel.chi2_max;
+    for (int c = 0; c < NumCh; c++) begin
+      slot_value[SlotThresh+c] = thresh[c];
+      slot_value[SlotHoldoff+c][HoldoffW-1:0] = holdoff[c];
+    end
+    for (int k = 0; k < FirTaps; k++) begin
+      slot_value[SlotTap+k][FirTapW-1:0] = fir_tap[k];
+    end
+    for (int i = 0; i < NumCnt; i++) begin
+      slot_value[SlotCnt+i] = cnt_q[i];
+    end
+    slot_value[SlotCsAddr][SetWordW-1:0] = cs_addr;
+    slot_value[SlotCsWdataLo] = cs_wdata_lo;
+    slot_value[SlotCsCrc] = cs_crc;
+    slot_value[SlotCsStatus][0] = cs_status_i.begin_pending;
+    slot_value[SlotCsStatus][1] = cs_status_i.commit_busy;
+    slot_value[SlotCsStatus][2] = cs_status_i.commit_fail;
+    slot_value[SlotCsStatus][3] = cs_status_i.load_ready;
+    slot_value[SlotCsStatus][7:4] = cs_status_i.loading_set;
+    slot_value[SlotSetValid][NumSets-1:0] = cs_status_i.valid;
+    slot_value[SlotSetLoading][NumSets-1:0] = cs_status_i.loading;
+    slot_value[SlotSetDegraded][NumSets-1:0] = cs_status_i.degraded;
+    if (cs_log_valid_i) begin
+      slot_value[SlotErrLogData][31] = 1'b1;
+      slot_value[SlotErrLogData][29:28] = cs_log_i.kind;
+      slot_value[SlotErrLogData][19:16] = cs_log_i.set;
+      slot_value[SlotErrLogData][10:0] = cs_log_i.word;
+    end
+    slot_value[SlotErrLogStatus][3:0]   = cs_log_count_i;
+    slot_value[SlotErrLogStatus][31:16] = cs_log_lost_i;
+    if (ring_log_valid_i) begin
+      slot_value[SlotRingLogData][31] = 1'b1;
+      slot_value[SlotRingLogData][29:28] = ring_log_i.reader;
+      slot_value[SlotRingLogData][19:16] = ring_log_i.ch;
+      slot_value[SlotRingLogData][9:0] = ring_log_i.word;
+    end
+    slot_value[SlotRingLogStatus][3:0]   = ring_log_count_i;
+    slot_value[SlotRingLogStatus][31:16] = ring_log_lost_i;
+  end
+
+  // The slot decode is one-hot, so the read multiplexer is an AND-OR over the slots.
+  always_comb begin
     rdata = '0;
-    case (addr)
-      RegId: begin
-        writable = 1'b0;
-        rdata = IdValue;
-      end
-      RegConfig: begin
-        writable = 1'b0;
-        rdata[0] = (Variant == VariantR);
-        rdata[15:8] = 8'(NumCh);
-      end
-      RegCtrl: rdata[0] = ctrl_run;
-      RegChEn: rdata[NumCh-1:0] = ch_en;
-      RegCoinc: begin
-        rdata[3:0]  = coinc_win;
-        rdata[11:8] = coinc_mult;
-      end
-      RegDelayWin: begin
-        rdata[10:0]  = delay_min;
-        rdata[26:16] = delay_max;
-      end
-      RegStatus: begin
-        writable   = 1'b0;
-        rdata[2:0] = {output_idle_i, queue_empty_i, armed_i};
-      end
-      RegIrqStatus: rdata[IrqW-1:0] = irq_status;
-      RegIrqMask: rdata[IrqW-1:0] = irq_mask;
-      RegSeqNext: begin
-        writable = 1'b0;
-        rdata = seq_next_i;
-      end
-      RegEventCycles: begin
-        writable = 1'b0;
-        rdata = event_cycles_i;
-      end
-      RegCntEvents, RegCntOverflow, RegCntBusErr, RegCntTmr, RegCntRingCor, RegCntRingUnc,
-          RegCntCsCor, RegCntCsUnc, RegCntRetry, RegCntCheckFail: begin
-        writable = 1'b0;
-        rdata = cnt_q[addr[5:2]];
-      end
-      RegCsCmd, RegCsWdataHi: rdata = '0;
-      RegCsAddr: rdata[SetWordW-1:0] = cs_addr;
-      RegCsWdataLo: rdata = cs_wdata_lo;
-      RegCsCrc: rdata = cs_crc;
-      RegCsStatus: begin
-        writable   = 1'b0;
-        rdata[0]   = cs_status_i.begin_pending;
-        rdata[1]   = cs_status_i.commit_busy;
-        rdata[2]   = cs_status_i.commit_fail;
-        rdata[3]   = cs_status_i.load_ready;
-        rdata[7:4] = cs_status_i.loading_set;
-      end
-      RegSetValid: begin
-        writable = 1'b0;
-        rdata[NumSets-1:0] = cs_status_i.valid;
-      end
-      RegSetLoading: begin
-        writable = 1'b0;
-        rdata[NumSets-1:0] = cs_status_i.loading;
-      end
-      RegSetDegraded: begin
-        writable = 1'b0;
-        rdata[NumSets-1:0] = cs_status_i.degraded;
-      end
-      RegErrLogData: begin
-        writable = 1'b0;
-        if (cs_log_valid_i) begin
-          rdata[31] = 1'b1;
-          rdata[29:28] = cs_log_i.kind;
-          rdata[19:16] = cs_log_i.set;
-          rdata[10:0] = cs_log_i.word;
-        end
-      end
-      RegErrLogStatus: begin
-        writable = 1'b0;
-        rdata[3:0] = cs_log_count_i;
-        rdata[31:16] = cs_log_lost_i;
-      end
-      RegRingLogData: begin
-        writable = 1'b0;
-        if (ring_log_valid_i) begin
-          rdata[31] = 1'b1;
-          rdata[29:28] = ring_log_i.reader;
-          rdata[19:16] = ring_log_i.ch;
-          rdata[9:0] = ring_log_i.word;
-        end
-      end
-      RegRingLogStatus: begin
-        writable = 1'b0;
-        rdata[3:0] = ring_log_count_i;
-        rdata[31:16] = ring_log_lost_i;
-      end
-      default: begin
-        if (thresh_hit) begin
-          rdata = thresh[ch_index];
-        end else if (holdoff_hit) begin
-          rdata[HoldoffW-1:0] = holdoff[ch_index];
-        end else if (tap_hit) begin
-          rdata[FirTapW-1:0] = fir_tap[tap_index];
-        end else begin
-          mapped   = 1'b0;
-          writable = 1'b0;
-        end
-      end
-    endcase
+    for (int s = 0; s < NumSlots; s++) begin
+      rdata = rdata | ({32{hit_q[s]}} & slot_value[s]);
+    end
   end
 
   // STORE COMMAND CHECKS
-  assign cmd_op  = lh_cs_op_e'(pwdata_i[9:8]);
-  assign cmd_set = pwdata_i[SetIdW-1:0];
+  assign cmd_op  = lh_cs_op_e'(wdata_q[9:8]);
+  assign cmd_set = wdata_q[SetIdW-1:0];
 
   always_comb begin
     cmd_illegal = 1'b0;
@@ -295,171 +381,113 @@ module lh_out_regs
   assign wdata_hi_illegal = !cs_status_i.loading_any || cs_status_i.begin_pending ||
       cs_status_i.commit_busy || (cs_addr >= loading_crc_word);
 
-  // RESPONSE
-  assign strobe_partial = (pstrb_i != 4'hF);
-
   always_comb begin
     access_err = !mapped;
-    if (pwrite_i) begin
-      if (!writable || strobe_partial) begin
+    if (write_q) begin
+      if (!writable || !strobe_full_q) begin
         access_err = 1'b1;
       end
-      if (addr == RegCsCmd && cmd_illegal) begin
+      if (hit_q[SlotCsCmd] && cmd_illegal) begin
         access_err = 1'b1;
       end
-      if (addr == RegCsWdataHi && wdata_hi_illegal) begin
+      if (hit_q[SlotCsWdataHi] && wdata_hi_illegal) begin
         access_err = 1'b1;
       end
     end
   end
 
-  // The synchronized reset gates pready_o directly. A registered copy would hold an access phase
-  // in the first cycle after reset for one more cycle.
-  assign cs_wr_valid_o = rst_ni && write_access && (addr == RegCsWdataHi) && !access_err;
-  assign pready_o = rst_ni && !(cs_wr_valid_o && !cs_wr_ready_i);
-  assign pslverr_o = access && pready_o && access_err;
-  assign prdata_o = (read_access && pready_o && mapped) ? rdata : '0;
-  assign write_fire = write_access && pready_o && !access_err;
+  // RESPONSE
+  // The first cycle of an access phase samples the registers, the store state and the log heads.
+  // The second returns them from flops and commits a write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+      rdata_q <= '0;
+      err_q <= 1'b0;
+      write_ok_q <= 1'b0;
+      cs_log_pop_q <= 1'b0;
+      ring_log_pop_q <= 1'b0;
+    end else begin
+      cs_log_pop_q   <= 1'b0;
+      ring_log_pop_q <= 1'b0;
+      if (access_first) begin
+        phase_q <= 1'b1;
+        rdata_q <= (!write_q && mapped) ? rdata : '0;
+        err_q <= access_err;
+        write_ok_q <= write_q && !access_err;
+        cs_log_pop_q <= !write_q && hit_q[SlotErrLogData] && cs_log_valid_i;
+        ring_log_pop_q <= !write_q && hit_q[SlotRingLogData] && ring_log_valid_i;
+      end else if (pready_o) begin
+        phase_q <= 1'b0;
+        write_ok_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o = phase_q && !(wr_valid_q && !cs_wr_ready_i);
+  assign pslverr_o = pready_o && err_q;
+  assign prdata_o = rdata_q;
+  assign write_fire = phase_q && write_ok_q && !wr_valid_q;
 
   // ERROR LOGS
-  assign cs_log_pop_o = read_access && pready_o && (addr == RegErrLogData) && cs_log_valid_i;
-  assign ring_log_pop_o = read_access && pready_o && (addr == RegRingLogData) && ring_log_valid_i;
+  assign cs_log_pop_o = cs_log_pop_q;
+  assign ring_log_pop_o = ring_log_pop_q;
 
-  assign cs_wr_o.word = cs_addr;
-  assign cs_wr_o.payload = {pwdata_i[PayloadW-33:0], cs_wdata_lo};
+  // STORE WORD WRITE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      wr_q <= '0;
+    end else if (access_first) begin
+      wr_valid_q <= write_q && !access_err && hit_q[SlotCsWdataHi];
+      wr_q.word <= cs_addr;
+      wr_q.payload <= {wdata_q[PayloadW-33:0], cs_wdata_lo};
+    end else if (wr_done) begin
+      wr_valid_q <= 1'b0;
+    end
+  end
+
+  assign wr_done = wr_valid_q && cs_wr_ready_i;
+  assign cs_wr_valid_o = wr_valid_q;
+  assign cs_wr_o = wr_q;
 
   // CONFIGURATION
-  lh_tmr_reg #(
-      .Width(1),
-      .ResetValue(1'b0)
-  ) u_ctrl (
+  lh_out_cfg #(
+      .Variant(Variant),
+      .IrqW(IrqW)
+  ) u_cfg (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegCtrl),
-      .wdata_i(pwdata_i[0]),
-      .q_o(ctrl_run),
-      .mismatch_o(tmr_mismatch[0])
+      .wdata_i(wdata_q),
+      .ctrl_we_i(write_fire && hit_q[SlotCtrl]),
+      .ch_en_we_i(write_fire && hit_q[SlotChEn]),
+      .coinc_we_i(write_fire && hit_q[SlotCoinc]),
+      .delay_win_we_i(write_fire && hit_q[SlotDelayWin]),
+      .irq_mask_we_i(write_fire && hit_q[SlotIrqMask]),
+      .thresh_we_i(hit_q[SlotHoldoff-1:SlotThresh] & {NumCh{write_fire}}),
+      .holdoff_we_i(hit_q[SlotTap-1:SlotHoldoff] & {NumCh{write_fire}}),
+      .tap_we_i(hit_q[SlotCnt-1:SlotTap] & {FirTaps{write_fire}}),
+      .class_ctrl_we_i(write_fire && hit_q[SlotClassCtrl]),
+      .raw_sel_we_i(write_fire && hit_q[SlotRawSel]),
+      .raw_amp_min_we_i(write_fire && hit_q[SlotRawAmpMin]),
+      .raw_chi2_max_we_i(write_fire && hit_q[SlotRawChi2Max]),
+      .cfg_o(cfg),
+      .irq_mask_o(irq_mask),
+      .thresh_o(thresh),
+      .holdoff_o(holdoff),
+      .fir_tap_o(fir_tap),
+      .cls_enable_o(class_enable),
+      .raw_sel_o(raw_sel),
+      .mismatch_o(tmr_mismatch[TmrCfg])
   );
-
-  lh_tmr_reg #(
-      .Width(NumCh),
-      .ResetValue({NumCh{1'b1}})
-  ) u_ch_en (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegChEn),
-      .wdata_i(pwdata_i[NumCh-1:0]),
-      .q_o(ch_en),
-      .mismatch_o(tmr_mismatch[1])
-  );
-
-  lh_tmr_reg #(
-      .Width(CoincW),
-      .ResetValue(CoincW'(2))
-  ) u_coinc_win (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegCoinc),
-      .wdata_i(pwdata_i[3:0]),
-      .q_o(coinc_win),
-      .mismatch_o(tmr_mismatch[2])
-  );
-
-  lh_tmr_reg #(
-      .Width(ChW),
-      .ResetValue(ChW'(1))
-  ) u_coinc_mult (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegCoinc),
-      .wdata_i(pwdata_i[11:8]),
-      .q_o(coinc_mult),
-      .mismatch_o(tmr_mismatch[3])
-  );
-
-  lh_tmr_reg #(
-      .Width(DelayW11),
-      .ResetValue('0)
-  ) u_delay_min (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegDelayWin),
-      .wdata_i(pwdata_i[10:0]),
-      .q_o(delay_min),
-      .mismatch_o(tmr_mismatch[4])
-  );
-
-  lh_tmr_reg #(
-      .Width(DelayW11),
-      .ResetValue(DelayW11'(11'h7FF))
-  ) u_delay_max (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegDelayWin),
-      .wdata_i(pwdata_i[26:16]),
-      .q_o(delay_max),
-      .mismatch_o(tmr_mismatch[5])
-  );
-
-  lh_tmr_reg #(
-      .Width(IrqW),
-      .ResetValue('0)
-  ) u_irq_mask (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegIrqMask),
-      .wdata_i(pwdata_i[IrqW-1:0]),
-      .q_o(irq_mask),
-      .mismatch_o(tmr_mismatch[6])
-  );
-
-  for (genvar c = 0; c < NumCh; c++) begin : g_ch
-    lh_tmr_reg #(
-        .Width(ThrW),
-        .ResetValue(ThrW'(32'h7FFF_FFFF))
-    ) u_thresh (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .we_i(write_fire && thresh_hit && ch_index == ChW'(c)),
-        .wdata_i(pwdata_i[ThrW-1:0]),
-        .q_o(thresh[c]),
-        .mismatch_o(tmr_mismatch[7+c])
-    );
-
-    lh_tmr_reg #(
-        .Width(HoldoffW),
-        .ResetValue(HoldoffW'(16))
-    ) u_holdoff (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .we_i(write_fire && holdoff_hit && ch_index == ChW'(c)),
-        .wdata_i(pwdata_i[HoldoffW-1:0]),
-        .q_o(holdoff[c]),
-        .mismatch_o(tmr_mismatch[7+NumCh+c])
-    );
-  end
-
-  for (genvar k = 0; k < FirTaps; k++) begin : g_tap
-    lh_tmr_reg #(
-        .Width(FirTapW),
-        .ResetValue('0)
-    ) u_tap (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .we_i(write_fire && tap_hit && tap_index == TapIdxW'(k)),
-        .wdata_i(pwdata_i[FirTapW-1:0]),
-        .q_o(fir_tap[k]),
-        .mismatch_o(tmr_mismatch[7+2*NumCh+k])
-    );
-  end
 
   // STORE LOAD REGISTERS
   always_comb begin
     cs_addr_we = 1'b0;
-    cs_addr_d  = pwdata_i[SetWordW-1:0];
-    if (write_fire && addr == RegCsAddr) begin
+    cs_addr_d  = wdata_q[SetWordW-1:0];
+    if (write_fire && hit_q[SlotCsAddr]) begin
       cs_addr_we = 1'b1;
-    end else if (write_fire && addr == RegCsWdataHi) begin
+    end else if (wr_done) begin
       cs_addr_we = 1'b1;
       cs_addr_d  = cs_addr + 1'b1;
     end
@@ -474,7 +502,7 @@ module lh_out_regs
       .we_i(cs_addr_we),
       .wdata_i(cs_addr_d),
       .q_o(cs_addr),
-      .mismatch_o(tmr_mismatch[7+2*NumCh+FirTaps])
+      .mismatch_o(tmr_mismatch[TmrCsAddr])
   );
 
   lh_tmr_reg #(
@@ -483,10 +511,10 @@ module lh_out_regs
   ) u_cs_wdata_lo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegCsWdataLo),
-      .wdata_i(pwdata_i),
+      .we_i(write_fire && hit_q[SlotCsWdataLo]),
+      .wdata_i(wdata_q),
       .q_o(cs_wdata_lo),
-      .mismatch_o(tmr_mismatch[8+2*NumCh+FirTaps])
+      .mismatch_o(tmr_mismatch[TmrCsWdataLo])
   );
 
   lh_tmr_reg #(
@@ -495,10 +523,10 @@ module lh_out_regs
   ) u_cs_crc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(write_fire && addr == RegCsCrc),
-      .wdata_i(pwdata_i),
+      .we_i(write_fire && hit_q[SlotCsCrc]),
+      .wdata_i(wdata_q),
       .q_o(cs_crc),
-      .mismatch_o(tmr_mismatch[9+2*NumCh+FirTaps])
+      .mismatch_o(tmr_mismatch[TmrCsCrc])
   );
 
   // STORE COMMAND
@@ -508,8 +536,8 @@ module lh_out_regs
       cmd_op_q <= CsOpNone;
       cmd_set_q <= '0;
     end else begin
-      cmd_valid_q <= write_fire && addr == RegCsCmd;
-      if (write_fire && addr == RegCsCmd) begin
+      cmd_valid_q <= write_fire && hit_q[SlotCsCmd];
+      if (write_fire && hit_q[SlotCsCmd]) begin
         cmd_op_q  <= cmd_op;
         cmd_set_q <= cmd_set;
       end
@@ -525,8 +553,8 @@ module lh_out_regs
   // A cause that arrives with a write-one-to-clear of its own bit stays set to avoid losing it.
   always_comb begin
     irq_status_d = irq_status;
-    if (write_fire && addr == RegIrqStatus) begin
-      irq_status_d = irq_status & ~pwdata_i[IrqW-1:0];
+    if (write_fire && hit_q[SlotIrqStatus]) begin
+      irq_status_d = irq_status & ~wdata_q[IrqW-1:0];
     end
     irq_status_d[IrqEventSent] |= event_sent_i;
     irq_status_d[IrqOverflowSent] |= overflow_sent_i;
@@ -545,7 +573,7 @@ module lh_out_regs
       .we_i(irq_status_we),
       .wdata_i(irq_status_d),
       .q_o(irq_status),
-      .mismatch_o(tmr_mismatch[10+2*NumCh+FirTaps])
+      .mismatch_o(tmr_mismatch[TmrIrqStatus])
   );
 
   assign irq_o = |(irq_status & irq_mask);
@@ -558,7 +586,7 @@ module lh_out_regs
     cnt_inc[CntEvents] = CntW'(event_sent_i);
     cnt_inc[CntOverflow] = CntW'(overflow_sent_i);
     cnt_inc[CntBusErr] = CntW'(bus_err_i);
-    cnt_inc[CntTmr] = CntW'(|tmr_mismatch);
+    cnt_inc[CntTmr] = CntW'((|tmr_mismatch) || sched_tmr_i || cs_tmr_i);
     cnt_inc[CntRingCor] = CntW'(ring_cor_i);
     cnt_inc[CntRingUnc] = CntW'(ring_unc_i);
     cnt_inc[CntCsCor] = CntW'(cs_cor_i);
@@ -584,23 +612,25 @@ module lh_out_regs
   assign unused_paddr = ^paddr_i[1:0];
 
   // OUTPUTS
-  assign cfg_o.run = ctrl_run;
-  assign cfg_o.ch_en = ch_en;
-  assign cfg_o.coinc_win = coinc_win;
-  assign cfg_o.coinc_mult = coinc_mult;
-  assign cfg_o.delay_min = delay_min;
-  assign cfg_o.delay_max = delay_max;
+  assign cfg_o = cfg;
   assign thresh_o = thresh;
   assign holdoff_o = holdoff;
   assign fir_tap_o = fir_tap;
+  assign cls_enable_o = class_enable;
+  assign raw_sel_o = raw_sel;
 
   // ASSERTIONS
   `LH_ASSERT(CsWrHandshake, (cs_wr_valid_o && !cs_wr_ready_i) |=> (cs_wr_valid_o && $stable
                             (cs_wr_o)), clk_i, rst_ni)
   `LH_ASSERT(ErrOnlyWithReady, pslverr_o |-> pready_o, clk_i, rst_ni)
-  `LH_ASSERT(WaitOnlyForStore, (access && !pready_o) |-> (cs_wr_valid_o && !cs_wr_ready_i), clk_i,
-             rst_ni)
+  `LH_ASSERT(ReadyOnlyInAccess, pready_o |-> access, clk_i, rst_ni)
+  `LH_ASSERT(OneWaitState, access_first |-> !pready_o, clk_i, rst_ni)
+  `LH_ASSERT(LongWaitOnlyForStore, (phase_q && !pready_o) |-> (cs_wr_valid_o && !cs_wr_ready_i),
+             clk_i, rst_ni)
+  `LH_ASSERT(StoreWriteInAccess, cs_wr_valid_o |-> phase_q, clk_i, rst_ni)
   `LH_ASSERT(CmdOneCycle, cs_cmd_valid_o |=> !cs_cmd_valid_o, clk_i, rst_ni)
+  `LH_ASSERT(LogPopOnRead, (cs_log_pop_o || ring_log_pop_o) |-> (pready_o && !write_q), clk_i,
+             rst_ni)
   `LH_ASSERT_KNOWN(PreadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule

@@ -41,14 +41,8 @@ module lh_sched
     output logic          [   SeqW-1:0] seq_next_o,
     output logic                        queue_empty_o,
     output logic          [       31:0] event_cycles_o,
-    input  logic                        fmt_busy_i,
     output logic                        tmr_err_o
 );
-
-  // VOTED COPIES
-  assign tmr_err_o = 1'b0;
-  logic unused_fmt;
-  assign unused_fmt = fmt_busy_i ^ (Variant == VariantR);
 
   localparam int unsigned ChargeW = 9;  // FirstPassPeriods + 11 * PassPeriods
   localparam int unsigned WorkW = 16;  // charges of 16 queued events
@@ -56,6 +50,7 @@ module lh_sched
   localparam int unsigned SlotW = $clog2(NumSlots);
 
   // ADMISSION TO QUEUE
+  logic decide_admit;
   logic arr_valid;
   logic arr_admit;
   lh_event_t arr_evt;
@@ -67,6 +62,8 @@ module lh_sched
   logic queue_free;
   logic leave_valid;
   logic [WorkW-1:0] leave_charge;
+  logic admit_seq_mismatch;
+  logic queue_seq_mismatch;
 
   // QUEUE TO DISPATCH
   logic disp_idle;
@@ -82,6 +79,7 @@ module lh_sched
   lh_ch_result_t slot_ch[NumSlots][NumCh];
 
   lh_sched_admit #(
+      .Variant(Variant),
       .ChargeW(ChargeW),
       .WorkW  (WorkW)
   ) u_admit (
@@ -98,6 +96,7 @@ module lh_sched
       .active_charge_i(active_charge),
       .leave_valid_i(leave_valid),
       .leave_charge_i(leave_charge),
+      .admit_o(decide_admit),
       .arr_valid_o(arr_valid),
       .arr_admit_o(arr_admit),
       .arr_evt_o(arr_evt),
@@ -106,7 +105,8 @@ module lh_sched
       .arr_pileup_o(arr_pileup),
       .probe_valid_o(probe_valid),
       .probe_sidx_o(probe_sidx),
-      .seq_next_o(seq_next_o)
+      .seq_next_o(seq_next_o),
+      .seq_mismatch_o(admit_seq_mismatch)
   );
 
   lh_sched_queue #(
@@ -118,6 +118,7 @@ module lh_sched
       .rst_ni(rst_ni),
       .now_i(now_i),
       .period_start_i(period_start_i),
+      .decide_admit_i(decide_admit),
       .arr_valid_i(arr_valid),
       .arr_admit_i(arr_admit),
       .arr_evt_i(arr_evt),
@@ -146,7 +147,8 @@ module lh_sched
       .rec_valid_o(rec_valid_o),
       .rec_ready_i(rec_ready_i),
       .rec_hdr_o(rec_hdr_o),
-      .rec_ch_o(rec_ch_o)
+      .rec_ch_o(rec_ch_o),
+      .seq_mismatch_o(queue_seq_mismatch)
   );
 
   lh_sched_pass #(
@@ -186,6 +188,9 @@ module lh_sched
       .slot_ch_o(slot_ch),
       .event_cycles_o(event_cycles_o)
   );
+
+  // VOTED COPIES
+  assign tmr_err_o = admit_seq_mismatch || queue_seq_mismatch;
 
   // ASSERTIONS
   `LH_ASSERT_KNOWN(SchedPassValidKnown, pass_valid_o, clk_i, rst_ni)

@@ -1,9 +1,10 @@
-// Admission of triggers against the busy-until prediction, and the latest pulse register.
+// Admission of triggers against the busy-until predictions, and the latest pulse register.
 `include "lh_assert.svh"
 
 module lh_sched_admit
   import lh_pkg::*;
 #(
+    parameter lh_variant_e Variant = VariantC,
     parameter int unsigned ChargeW = 9,
     parameter int unsigned WorkW   = 16
 ) (
@@ -16,10 +17,11 @@ module lh_sched_admit
     input  lh_event_t               evt_i,
     input  logic                    mark_valid_i,
     input  lh_mark_t                mark_i,
-    input  logic                    queue_free_i,     // an entry can be allocated
+    input  logic                    queue_free_i,     // an entry is left after the one in flight
     input  logic      [  WorkW-1:0] active_charge_i,  // unissued passes and re-runs in flight
     input  logic                    leave_valid_i,    // an event leaves the waiting set
     input  logic      [  WorkW-1:0] leave_charge_i,
+    output logic                    admit_o,          // decision of this cycle
     output logic                    arr_valid_o,
     output logic                    arr_admit_o,
     output lh_event_t               arr_evt_o,
@@ -28,7 +30,8 @@ module lh_sched_admit
     output logic                    arr_pileup_o,
     output logic                    probe_valid_o,
     output logic      [  SidxW-1:0] probe_sidx_o,     // P + 512, for window compares
-    output logic      [   SeqW-1:0] seq_next_o
+    output logic      [   SeqW-1:0] seq_next_o,
+    output logic                    seq_mismatch_o
 );
 
   // STAGE 0: ARRIVAL
@@ -135,6 +138,7 @@ module lh_sched_admit
   logic [SidxW-1:0] base_fin;
   logic deadline_ok;
   logic [SidxW-1:0] finish;
+  logic raw_ok;
   logic admit;
 
   assign raise_value = (raise_with_q && admitted_q) ? raise_with_evt_q : raise_base_q;
@@ -164,7 +168,13 @@ module lh_sched_admit
     finish = base_after_start ? base_fin : start_min_fin_q;
   end
 
-  assign admit = evt_q && deadline_ok && queue_free_i;
+  assign admit = evt_q && deadline_ok && raw_ok && queue_free_i;
+
+  logic [WorkW-1:0] pending_kept;
+  logic [WorkW-1:0] pending_added;
+
+  assign pending_kept  = pending_q - (leave_valid_i ? leave_charge_i : '0);
+  assign pending_added = pending_kept + WorkW'(charge_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,9 +188,100 @@ module lh_sched_admit
       end else begin
         busy_q <= base;
       end
-      pending_q <= pending_q + (admit ? WorkW'(charge_q) : '0)
-                 - (leave_valid_i ? leave_charge_i : '0);
+      pending_q <= admit ? pending_added : pending_kept;
     end
+  end
+
+  // RAW READOUT CHARGE
+  if (Variant == VariantR) begin : g_raw
+    localparam int unsigned TailPeriods = RetryPeriods + RawPeriods;
+
+    logic [SidxW-1:0] raw_q;  // R
+    logic [SidxW-1:0] raw_limit_q;  // latest start whose readout still ends in time
+    logic [SidxW-1:0] raw_end_limit_q;  // T + 3584 - RAW
+    logic [SidxW-1:0] retry_charge_q;  // C + RETRY
+    logic [SidxW-1:0] tail_charge_q;  // C + RETRY + RAW
+    logic [SidxW-1:0] start_min_tail_q;  // T + StartLag + C + RETRY + RAW
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_limit_q <= '0;
+        raw_end_limit_q <= '0;
+        retry_charge_q <= '0;
+        tail_charge_q <= '0;
+        start_min_tail_q <= '0;
+      end else if (evt_valid_i) begin
+        raw_limit_q <= evt_i.t + SidxW'(DeadlineLag - TailPeriods) - SidxW'(charge);
+        raw_end_limit_q <= evt_i.t + SidxW'(DeadlineLag - RawPeriods);
+        retry_charge_q <= SidxW'(charge) + SidxW'(RetryPeriods);
+        tail_charge_q <= SidxW'(charge) + SidxW'(TailPeriods);
+        start_min_tail_q <= evt_i.t + SidxW'(StartLag + TailPeriods) + SidxW'(charge);
+      end
+    end
+
+    // Every compare below is taken from registers in parallel, and the start only selects
+    // among them, so the decision stays a single add deep.
+    logic [SidxW-1:0] diff_raw_end;
+    logic raw_in_time;  // R + RAW < T + 3584
+    logic [SidxW-1:0] diff_busy_raw_limit;
+    logic [SidxW-1:0] diff_raise_raw_limit;
+    logic [SidxW-1:0] diff_start_raw_limit;
+    logic start_in_time;  // finish + RETRY + RAW < T + 3584
+    logic [SidxW-1:0] tail_busy;
+    logic [SidxW-1:0] tail_raise;
+    logic [SidxW-1:0] tail_start;
+    logic tail_later;  // finish + RETRY >= R
+    logic [SidxW-1:0] tail_end;
+    logic [SidxW-1:0] raw_end;
+
+    assign diff_raw_end = raw_q - raw_end_limit_q;
+    assign raw_in_time = diff_raw_end[SidxW-1];
+
+    assign diff_busy_raw_limit = busy_q - raw_limit_q;
+    assign diff_raise_raw_limit = raise_value - raw_limit_q;
+    assign diff_start_raw_limit = start_min_q - raw_limit_q;
+
+    assign tail_busy = busy_q + retry_charge_q - raw_q;
+    assign tail_raise = raise_value + retry_charge_q - raw_q;
+    assign tail_start = start_min_q + retry_charge_q - raw_q;
+
+    always_comb begin
+      if (!base_after_start) begin
+        start_in_time = diff_start_raw_limit[SidxW-1];
+        tail_later = !tail_start[SidxW-1];
+        tail_end = start_min_tail_q;
+      end else if (raise_hit) begin
+        start_in_time = diff_raise_raw_limit[SidxW-1];
+        tail_later = !tail_raise[SidxW-1];
+        tail_end = raise_value + tail_charge_q;
+      end else begin
+        start_in_time = diff_busy_raw_limit[SidxW-1];
+        tail_later = !tail_busy[SidxW-1];
+        tail_end = busy_q + tail_charge_q;
+      end
+      raw_end = tail_later ? tail_end : raw_q + SidxW'(RawPeriods);
+    end
+
+    assign raw_ok = tail_later ? start_in_time : raw_in_time;
+
+    // R is pulled up to now whenever it falls behind. This changes no decision, because
+    // finish + RETRY is always later than now, but it keeps R within 2^31 periods of the
+    // indices it is compared with after a long stretch without admissions.
+    logic [SidxW-1:0] diff_raw_now;
+
+    assign diff_raw_now = raw_q - now_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_q <= '0;
+      end else if (admit) begin
+        raw_q <= raw_end;
+      end else if (diff_raw_now[SidxW-1]) begin
+        raw_q <= now_i;
+      end
+    end
+  end else begin : g_no_raw
+    assign raw_ok = 1'b1;
   end
 
   // LATEST PULSE
@@ -215,19 +316,35 @@ module lh_sched_admit
     end
   end
 
-  // OUTPUTS
-  assign arr_valid_o = evt_q;
-  assign arr_admit_o = admit;
-  assign arr_evt_o = evt_data_q;
-  assign arr_ch_en_o = ch_en_q;
-  assign arr_charge_o = charge_q;
-  assign arr_pileup_o = latest_valid_q && (diff_latest_win < SidxW'(WinLen));
+  // STAGE 2: TO QUEUE
+  // The decision is registered before it reaches the queue entries, so the compare and the
+  // entry write enables are in different cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arr_valid_o  <= 1'b0;
+      arr_admit_o  <= 1'b0;
+      arr_evt_o    <= '0;
+      arr_ch_en_o  <= '0;
+      arr_charge_o <= '0;
+      arr_pileup_o <= 1'b0;
+    end else begin
+      arr_valid_o <= evt_q;
+      arr_admit_o <= admit;
+      if (evt_q) begin
+        arr_evt_o    <= evt_data_q;
+        arr_ch_en_o  <= ch_en_q;
+        arr_charge_o <= charge_q;
+        arr_pileup_o <= latest_valid_q && (diff_latest_win < SidxW'(WinLen));
+      end
+    end
+  end
+
+  assign admit_o = admit;
   assign probe_valid_o = evt_q || mark_q;
   assign probe_sidx_o = probe_high_q;
 
   // SEQUENCE COUNTER
   logic [SeqW-1:0] seq_q;
-  logic seq_mismatch_unused;  // no counter port for the voted copies
   logic mark_ch_unused;
 
   assign mark_ch_unused = ^mark_i.ch;
@@ -241,7 +358,7 @@ module lh_sched_admit
       .we_i(evt_valid_i),
       .wdata_i(seq_q + 1'b1),
       .q_o(seq_q),
-      .mismatch_o(seq_mismatch_unused)
+      .mismatch_o(seq_mismatch_o)
   );
 
   assign seq_next_o = seq_q;
@@ -252,5 +369,6 @@ module lh_sched_admit
              !(leave_valid_i && (leave_charge_i > pending_q + (admit ? WorkW'(charge_q) : '0))),
              clk_i, rst_ni)
   `LH_ASSERT_KNOWN(AdmitBusyKnown, busy_q, clk_i, rst_ni)
+  `LH_ASSERT(AdmitOnlyFree, admit |-> queue_free_i, clk_i, rst_ni)
 
 endmodule

@@ -10,43 +10,45 @@ module lh_sched_queue
     localparam int unsigned SlotW    = (NumSlots > 1) ? $clog2(NumSlots) : 1,
     localparam int unsigned CountW   = QueueIdxW + 1
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic          [   SidxW-1:0] now_i,
-    input  logic                         period_start_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SidxW-1:0] now_i,
+    input logic period_start_i,
     // arrivals
-    input  logic                         arr_valid_i,
-    input  logic                         arr_admit_i,
-    input  lh_event_t                    arr_evt_i,
-    input  logic          [   NumCh-1:0] arr_ch_en_i,
-    input  logic          [ ChargeW-1:0] arr_charge_i,
-    input  logic                         arr_pileup_i,
-    input  logic                         probe_valid_i,
-    input  logic          [   SidxW-1:0] probe_sidx_i,
-    output logic                         queue_free_o,
-    output logic                         queue_empty_o,
-    output logic                         leave_valid_o,
-    output logic          [   WorkW-1:0] leave_charge_o,
+    input logic decide_admit_i,  // admission decided in this cycle
+    input logic arr_valid_i,
+    input logic arr_admit_i,
+    input lh_event_t arr_evt_i,
+    input logic [NumCh-1:0] arr_ch_en_i,
+    input logic [ChargeW-1:0] arr_charge_i,
+    input logic arr_pileup_i,
+    input logic probe_valid_i,
+    input logic [SidxW-1:0] probe_sidx_i,
+    output logic queue_free_o,
+    output logic queue_empty_o,
+    output logic leave_valid_o,
+    output logic [WorkW-1:0] leave_charge_o,
     // dispatch
-    input  logic                         disp_idle_i,
-    output logic                         start_o,
-    output logic          [   SlotW-1:0] start_slot_o,
-    output logic          [   NumCh-1:0] start_ch_en_o,
-    output logic          [   SidxW-1:0] start_t_o,
-    output logic          [ ChargeW-1:0] start_charge_o,
-    output logic                         stop_o,
-    output logic          [   SlotW-1:0] stop_slot_o,
-    input  logic          [NumSlots-1:0] slot_done_i,
-    input  lh_ch_result_t                slot_ch_i     [NumSlots][NumCh],
+    input logic disp_idle_i,
+    output logic start_o,
+    output logic [SlotW-1:0] start_slot_o,
+    output logic [NumCh-1:0] start_ch_en_o,
+    output logic [SidxW-1:0] start_t_o,
+    output logic [ChargeW-1:0] start_charge_o,
+    output logic stop_o,
+    output logic [SlotW-1:0] stop_slot_o,
+    input logic [NumSlots-1:0] slot_done_i,
+    input lh_ch_result_t slot_ch_i[NumSlots][NumCh],
     // ring lock
-    output logic                         lock_valid_o,
-    output logic          [   SidxW-1:0] lock_sidx_o,
-    input  logic                         overrun_i,
+    output logic lock_valid_o,
+    output logic [SidxW-1:0] lock_sidx_o,
+    input logic overrun_i,
     // records
-    output logic                         rec_valid_o,
-    input  logic                         rec_ready_i,
-    output lh_rec_hdr_t                  rec_hdr_o,
-    output lh_ch_result_t                rec_ch_o      [   NumCh]
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output lh_rec_hdr_t rec_hdr_o,
+    output lh_ch_result_t rec_ch_o[NumCh],
+    output logic seq_mismatch_o
 );
 
   localparam int unsigned RunW = 32;
@@ -70,6 +72,7 @@ module lh_sched_queue
 
   // POINTERS
   logic [QueueIdxW-1:0] head_q;
+  logic [QueueDepth-1:0] head_sel_q;  // one-hot copy of head_q
   logic [QueueIdxW-1:0] tail_q;
   logic [QueueIdxW-1:0] open_q;  // next entry to start
   logic [CountW-1:0] count_q;
@@ -92,34 +95,115 @@ module lh_sched_queue
     end
   end
 
+  // HEAD FIELDS
+  // The fields of the head are selected by the one-hot copy, so that no bit of head_q drives
+  // every entry. The per-entry compares with head_q stay, because they load it lightly.
+  logic [SidxW-1:0] head_t;
+  logic [TsW-1:0] head_ts;
+  logic [NumCh-1:0] head_fired;
+  logic [NumCh-1:0] head_ch_en;
+  logic [SidxW-1:0] head_run_t;
+  logic [TsW-1:0] head_run_ts;
+  logic [RunW-1:0] head_run_count;
+  logic [SlotW-1:0] head_slot;
+  logic head_has_event;
+  logic head_started;
+  logic head_late;
+  logic head_overrun;
+  logic head_pileup;
+
+  always_comb begin
+    head_t = '0;
+    head_ts = '0;
+    head_fired = '0;
+    head_ch_en = '0;
+    head_run_t = '0;
+    head_run_ts = '0;
+    head_run_count = '0;
+    head_slot = '0;
+    head_has_event = 1'b0;
+    head_started = 1'b0;
+    head_late = 1'b0;
+    head_overrun = 1'b0;
+    head_pileup = 1'b0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (head_sel_q[i]) begin
+        head_t = head_t | t_q[i];
+        head_ts = head_ts | ts_q[i];
+        head_fired = head_fired | fired_q[i];
+        head_ch_en = head_ch_en | ch_en_q[i];
+        head_run_t = head_run_t | run_t_q[i];
+        head_run_ts = head_run_ts | run_ts_q[i];
+        head_run_count = head_run_count | run_count_q[i];
+        head_slot = head_slot | slot_q[i];
+        head_has_event = head_has_event | has_event_q[i];
+        head_started = head_started | started_q[i];
+        head_late = head_late | late_q[i];
+        head_overrun = head_overrun | overrun_q[i];
+        head_pileup = head_pileup | pileup_q[i];
+      end
+    end
+  end
+
   // ARRIVAL
   logic alloc;
   logic join_run;
   logic join_head;
 
-  assign queue_free_o = (count_q != CountW'(QueueDepth));
   assign queue_empty_o = (count_q == '0);
   assign alloc = arr_valid_i && (arr_admit_i || (count_q == '0));
   assign join_run = arr_valid_i && !arr_admit_i && (count_q != '0);
   assign join_head = join_run && (last_idx == head_q);
 
   // RECORD OUTPUT
+  // The head record is copied into the output register and the queue moves on only when the
+  // output handshake completes. The next record is loaded in the cycle after, so every record
+  // is followed by one idle cycle.
   logic settled_q;
+  // The entry behind the head may be written in the cycle its compare is taken, which then sees
+  // an old T. Such an entry cannot be ready in the next cycle, so the stale result is never used.
+  logic settled_next_q;
   logic [QueueIdxW-1:0] settled_idx_q;
+  logic head_settled;
   logic event_part;
   logic event_ready;
+  logic head_ready;
+  logic out_valid_q;
+  logic out_event_q;  // the output register holds the event part of the head
+  logic load;
   logic handshake;
   logic free_head;
-  logic [RunW-1:0] head_run_count;
 
-  assign head_run_count = run_count_q[head_q];
-  assign event_part = has_event_q[head_q] && !out_event_done_q;
-  assign event_ready = late_q[head_q] || (settled_q && (settled_idx_q == head_q) &&
-      (overrun_q[head_q] || (started_q[head_q] && slot_done_i[slot_q[head_q]])));
-  assign rec_valid_o = (count_q != '0) && (!event_part || event_ready);
-  assign handshake = rec_valid_o && rec_ready_i;
+  assign head_settled = ((settled_idx_q == head_q) && settled_q) ||
+      ((settled_idx_q + 1'b1 == head_q) && settled_next_q);
+  assign event_part = head_has_event && !out_event_done_q;
+  assign event_ready = head_late || (head_settled &&
+      (head_overrun || (head_started && slot_done_i[head_slot])));
+  assign head_ready = (count_q != '0) && (!event_part || event_ready);
+  assign load = head_ready && !out_valid_q;
+  assign handshake = out_valid_q && rec_ready_i;
   assign free_head = handshake && !join_head &&
       (event_part ? (head_run_count == '0) : (out_run_q + 1'b1 == head_run_count));
+
+  // QUEUE SPACE
+  // Queue space for the next decision is registered from the count after this cycle and from
+  // the decision of this cycle, which allocates in the next one. The admission compare then
+  // starts from a flop, and the alloc net with its write enables stays off its path.
+  logic free_q;
+  logic [CountW-1:0] count_next;
+
+  assign count_next = count_q + CountW'(alloc) - CountW'(free_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= 1'b1;
+    end else begin
+      free_q <= decide_admit_i ? (count_next < CountW'(QueueDepth - 1)) :
+          (count_next < CountW'(QueueDepth));
+    end
+  end
+
+  assign queue_free_o = free_q;
 
   // RECORD SETTLING
   // A mark reaches the queue up to 8 * 15 + 16 periods after its firing, later than the start
@@ -128,32 +212,58 @@ module lh_sched_queue
   localparam int unsigned MarkLag = 8 * ((1 << CoincW) - 1) + 16;
   localparam int unsigned SettleLag = WinLen - WinPre + MarkLag;
 
+  logic [QueueDepth-1:0] next_sel;
+  logic [SidxW-1:0] next_t;
   logic [SidxW-1:0] settle_diff;
+  logic [SidxW-1:0] settle_next_diff;
 
-  assign settle_diff = now_i - t_q[head_q] - SidxW'(SettleLag);
+  assign next_sel = {head_sel_q[QueueDepth-2:0], head_sel_q[QueueDepth-1]};
+
+  always_comb begin
+    next_t = '0;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (next_sel[i]) begin
+        next_t = next_t | t_q[i];
+      end
+    end
+  end
+
+  assign settle_diff = now_i - head_t - SidxW'(SettleLag);
+  assign settle_next_diff = now_i - next_t - SidxW'(SettleLag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settled_q <= 1'b0;
+      settled_next_q <= 1'b0;
       settled_idx_q <= '0;
     end else begin
       settled_q <= !settle_diff[SidxW-1];
+      settled_next_q <= !settle_next_diff[SidxW-1];
       settled_idx_q <= head_q;
     end
   end
 
   // PILE-UP
+  // An arrival still in the admission register is compared here too, because it reaches the
+  // entries one cycle after the probe.
   logic [QueueDepth-1:0] pileup_hit;
   logic [SidxW-1:0] probe_diff[QueueDepth];
+  logic [SidxW-1:0] probe_arr_diff;
+  logic arr_hit;
+  logic head_hit;
 
   always_comb begin
     for (int i = 0; i < QueueDepth; i++) begin
       probe_diff[i] = probe_sidx_i - t_q[i];
       pileup_hit[i] = probe_valid_i && used_q[i] && has_event_q[i] &&
           (probe_diff[i] < SidxW'(WinLen)) &&
-          !(rec_valid_o && event_part && (QueueIdxW'(i) == head_q));
+          !(out_valid_q && out_event_q && (QueueIdxW'(i) == head_q));
     end
   end
+
+  assign probe_arr_diff = probe_sidx_i - arr_evt_i.t;
+  assign arr_hit = probe_valid_i && (probe_arr_diff < SidxW'(WinLen));
+  assign head_hit = |(pileup_hit & head_sel_q);
 
   // OVERRUN
   // The ring registers its lock compare, so overrun_i belongs to the lock published one cycle
@@ -278,6 +388,7 @@ module lh_sched_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
+      head_sel_q <= QueueDepth'(1);
       tail_q <= '0;
       open_q <= '0;
       count_q <= '0;
@@ -289,7 +400,7 @@ module lh_sched_queue
       if (alloc) begin
         tail_q <= tail_q + 1'b1;
       end
-      count_q <= count_q + CountW'(alloc) - CountW'(free_head);
+      count_q <= count_next;
       open_count_q <= open_count_q + CountW'(alloc) - CountW'(open_advance);
       if (open_advance) begin
         open_q <= open_q + 1'b1;
@@ -297,6 +408,7 @@ module lh_sched_queue
 
       if (free_head) begin
         head_q <= head_q + 1'b1;
+        head_sel_q <= next_sel;
         out_event_done_q <= 1'b0;
         out_run_q <= '0;
       end else if (handshake && event_part) begin
@@ -308,8 +420,7 @@ module lh_sched_queue
       for (int s = 0; s < NumSlots; s++) begin
         if (start_o && (free_slot == SlotW'(s))) begin
           slot_busy_q[s] <= 1'b1;
-        end else if (handshake && event_part && started_q[head_q] &&
-                     (slot_q[head_q] == SlotW'(s))) begin
+        end else if (handshake && event_part && head_started && (head_slot == SlotW'(s))) begin
           slot_busy_q[s] <= 1'b0;
         end
       end
@@ -330,7 +441,7 @@ module lh_sched_queue
         if (alloc && (tail_q == QueueIdxW'(i))) begin
           used_q[i] <= 1'b1;
           has_event_q[i] <= arr_admit_i;
-          pileup_q[i] <= arr_pileup_i;
+          pileup_q[i] <= arr_pileup_i || arr_hit;
           started_q[i] <= 1'b0;
           late_q[i] <= 1'b0;
           overrun_q[i] <= 1'b0;
@@ -393,7 +504,6 @@ module lh_sched_queue
 
   // DESCRIPTOR
   logic [SeqW-1:0] out_seq_q;
-  logic out_seq_mismatch_unused;  // no counter port for the voted copies
 
   lh_tmr_reg #(
       .Width(SeqW),
@@ -404,57 +514,82 @@ module lh_sched_queue
       .we_i(handshake),
       .wdata_i(out_seq_q + 1'b1),
       .q_o(out_seq_q),
-      .mismatch_o(out_seq_mismatch_unused)
+      .mismatch_o(seq_mismatch_o)
   );
 
+  lh_rec_hdr_t hdr_d;
+  lh_ch_result_t ch_d[NumCh];
+  logic record_event;
   logic retried;
+
+  assign record_event = event_part && !head_late;
 
   always_comb begin
     retried = 1'b0;
     for (int c = 0; c < NumCh; c++) begin
-      retried = retried || rec_ch_o[c].flags[ChFlagRetried];
-    end
-  end
-
-  always_comb begin
-    rec_hdr_o = '0;
-    rec_hdr_o.seq = out_seq_q;
-    if (event_part && !late_q[head_q]) begin
-      rec_hdr_o.rtype = RecEvent;
-      rec_hdr_o.cls = ClassInvalid;
-      rec_hdr_o.flags[EvFlagPileup] = pileup_q[head_q];
-      rec_hdr_o.flags[EvFlagRetry] = retried;
-      rec_hdr_o.ts = ts_q[head_q];
-      rec_hdr_o.t = t_q[head_q];
-      rec_hdr_o.fired = fired_q[head_q];
-    end else if (event_part) begin
-      rec_hdr_o.rtype = RecOverflow;
-      rec_hdr_o.flags = OvfLate;
-      rec_hdr_o.ts = ts_q[head_q];
-      rec_hdr_o.t = t_q[head_q];
-    end else begin
-      rec_hdr_o.rtype = RecOverflow;
-      rec_hdr_o.flags = OvfRefused;
-      rec_hdr_o.ts = run_ts_q[head_q];
-      rec_hdr_o.t = run_t_q[head_q];
-      rec_hdr_o.run_index = out_run_q;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumCh; c++) begin
-      rec_ch_o[c] = '0;
-      if (event_part && !late_q[head_q]) begin
-        if (!ch_en_q[head_q][c]) begin
-          rec_ch_o[c].flags[ChFlagDisabled] = 1'b1;
-        end else if (overrun_q[head_q]) begin
-          rec_ch_o[c].flags[ChFlagOverrun] = 1'b1;
+      ch_d[c] = '0;
+      if (record_event) begin
+        if (!head_ch_en[c]) begin
+          ch_d[c].flags[ChFlagDisabled] = 1'b1;
+        end else if (head_overrun) begin
+          ch_d[c].flags[ChFlagOverrun] = 1'b1;
         end else begin
-          rec_ch_o[c] = slot_ch_i[slot_q[head_q]][c];
+          ch_d[c] = slot_ch_i[head_slot][c];
         end
+      end
+      retried = retried || ch_d[c].flags[ChFlagRetried];
+    end
+  end
+
+  always_comb begin
+    hdr_d = '0;
+    hdr_d.seq = out_seq_q;
+    if (record_event) begin
+      hdr_d.rtype = RecEvent;
+      hdr_d.cls = ClassInvalid;
+      hdr_d.flags[EvFlagPileup] = head_pileup || head_hit;
+      hdr_d.flags[EvFlagRetry] = retried;
+      hdr_d.ts = head_ts;
+      hdr_d.t = head_t;
+      hdr_d.fired = head_fired;
+    end else if (event_part) begin
+      hdr_d.rtype = RecOverflow;
+      hdr_d.flags = OvfLate;
+      hdr_d.ts = head_ts;
+      hdr_d.t = head_t;
+    end else begin
+      hdr_d.rtype = RecOverflow;
+      hdr_d.flags = OvfRefused;
+      hdr_d.ts = head_run_ts;
+      hdr_d.t = head_run_t;
+      hdr_d.run_index = out_run_q;
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_event_q <= 1'b0;
+      rec_hdr_o   <= '0;
+      for (int c = 0; c < NumCh; c++) begin
+        rec_ch_o[c] <= '0;
+      end
+    end else begin
+      if (load) begin
+        out_valid_q <= 1'b1;
+        out_event_q <= event_part;
+        rec_hdr_o   <= hdr_d;
+        for (int c = 0; c < NumCh; c++) begin
+          rec_ch_o[c] <= ch_d[c];
+        end
+      end else if (handshake) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
+
+  assign rec_valid_o = out_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -477,6 +612,13 @@ module lh_sched_queue
   `LH_ASSERT(QueueRunOnlyHasRun, (count_q != '0) && !event_part |-> (head_run_count != '0), clk_i,
              rst_ni)
   `LH_ASSERT(QueueSlotFreeOnStart, start_o |-> slot_free, clk_i, rst_ni)
+  `LH_ASSERT(QueueAdmitIsValid, arr_admit_i |-> arr_valid_i, clk_i, rst_ni)
+  `LH_ASSERT(QueueFreeCount, queue_free_o == ((count_q + CountW'(alloc)) < CountW'(QueueDepth)),
+             clk_i, rst_ni)
+  `LH_ASSERT(QueueHeadSelect, head_sel_q == (QueueDepth'(1) << head_q), clk_i, rst_ni)
+  `LH_ASSERT(QueueOutMatchesHead,
+             out_valid_q |-> (out_event_q == event_part) && (rec_hdr_o.seq == out_seq_q), clk_i,
+             rst_ni)
   `LH_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, {rec_hdr_o, rec_ch_flat}, clk_i,
                        rst_ni)
   `LH_ASSERT_KNOWN(RecValidKnown, rec_valid_o, clk_i, rst_ni)

@@ -78,7 +78,6 @@ module lh_top
   logic raw_ready;
   lh_raw_beat_t raw;
   lh_raw_trailer_t raw_trailer;
-  logic fmt_busy;
 
   // TRANSFORM AND FILTER
   logic win_valid;
@@ -258,7 +257,6 @@ module lh_top
       .seq_next_o(seq_next),
       .queue_empty_o(queue_empty),
       .event_cycles_o(event_cycles),
-      .fmt_busy_i(fmt_busy),
       .tmr_err_o(sched_tmr_err)
   );
 
@@ -452,7 +450,6 @@ module lh_top
       .sched_tmr_i(sched_tmr_err),
       .cs_tmr_i(cs_tmr_err),
       .cls_enable_o(cls_enable),
-      .fmt_busy_o(fmt_busy),
       .raw_req_valid_o(raw_req_valid),
       .raw_req_ready_i(raw_req_ready),
       .raw_req_t_o(raw_req_t),

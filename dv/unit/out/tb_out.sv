@@ -9,13 +9,16 @@ module tb_out;
   localparam int ChBits = $bits(lh_ch_result_t);
   localparam int ResetAtRecord = 70;
   localparam int ResetAtWord = 20;
+  localparam int MaxRawCases = 64;
+  localparam int RawBeats = 12288;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic rst_async_n;
-  logic rst_n;
+  logic   rst_async_n;
+  logic   rst_n;
+  longint cycle = 0;
 
   lh_rst_sync u_rst_sync (
       .clk_i (clk),
@@ -23,38 +26,21 @@ module tb_out;
       .rst_no(rst_n)
   );
 
-  // DUT SIGNALS
+  always @(negedge clk) cycle++;
+
+  // SHARED INPUTS
+  bit target_r = 1'b0;  // which instance the APB, record and output checks address
   logic [ApbAddrW-1:0] paddr;
   logic psel;
-  logic psel_r;
   logic penable;
   logic pwrite;
   logic [31:0] pwdata;
   logic [3:0] pstrb;
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic [31:0] prdata_r;
-  logic pready_r;
-  logic pslverr_r;
-  logic [31:0] tdata;
-  logic tvalid;
   logic tready;
-  logic tlast;
-  logic irq;
-  lh_cfg_t cfg;
-  logic [ThrW-1:0] thresh[NumCh];
-  logic [HoldoffW-1:0] holdoff[NumCh];
-  logic [FirTapW-1:0] fir_tap[FirTaps];
   logic rec_valid;
-  logic rec_ready;
   lh_rec_hdr_t rec_hdr;
   lh_ch_result_t rec_ch[NumCh];
-  logic cs_cmd_valid;
-  lh_cs_cmd_t cs_cmd;
-  logic cs_wr_valid;
   logic cs_wr_ready;
-  lh_cs_wr_t cs_wr;
   lh_cs_status_t cs_status;
   logic cs_load_done;
   logic cs_load_fail;
@@ -69,154 +55,175 @@ module tb_out;
   logic cs_unc;
   logic retry;
   logic check_fail;
+  logic sched_tmr;
+  logic cs_tmr;
   logic cs_log_valid = 1'b0;
   lh_cs_log_t cs_log = '0;
-  logic cs_log_pop;
   logic [CsLogCntW-1:0] cs_log_count = '0;
   logic [CsLogLostW-1:0] cs_log_lost = '0;
   logic ring_log_valid = 1'b0;
   lh_ring_log_t ring_log = '0;
-  logic ring_log_pop;
   logic [RingLogCntW-1:0] ring_log_count = '0;
   logic [RingLogLostW-1:0] ring_log_lost = '0;
+  logic raw_req_ready;
+  logic raw_valid;
+  lh_raw_beat_t raw;
+  lh_raw_trailer_t raw_trailer;
 
-  // unused outputs of the -R instance
-  logic [31:0] r_tdata;
-  logic r_tvalid;
-  logic r_tlast;
-  logic r_irq;
-  lh_cfg_t r_cfg;
-  logic [ThrW-1:0] r_thresh[NumCh];
-  logic [HoldoffW-1:0] r_holdoff[NumCh];
-  logic [FirTapW-1:0] r_fir_tap[FirTaps];
-  logic r_rec_ready;
-  logic r_cmd_valid;
-  lh_cs_cmd_t r_cmd;
-  logic r_wr_valid;
-  lh_cs_wr_t r_wr;
-  logic r_log_pop;
-  logic r_ring_log_pop;
+  // OUTPUTS OF BOTH INSTANCES
+  typedef struct packed {
+    logic [31:0] prdata;
+    logic pready;
+    logic pslverr;
+    logic [31:0] tdata;
+    logic tvalid;
+    logic tlast;
+    logic irq;
+    lh_cfg_t cfg;
+    logic rec_ready;
+    logic cs_cmd_valid;
+    lh_cs_cmd_t cs_cmd;
+    logic cs_wr_valid;
+    lh_cs_wr_t cs_wr;
+    logic cs_log_pop;
+    logic ring_log_pop;
+    logic cls_enable;
+    logic raw_req_valid;
+    logic [SidxW-1:0] raw_req_t;
+    logic raw_ready;
+  } dut_out_t;
 
-  lh_ch_result_t idle_ch[NumCh];
-  assign idle_ch = '{default: '0};
+  dut_out_t out_c;
+  dut_out_t out_r;
+  logic [ThrW-1:0] thresh_c[NumCh];
+  logic [HoldoffW-1:0] holdoff_c[NumCh];
+  logic [FirTapW-1:0] fir_tap_c[FirTaps];
+  logic [ThrW-1:0] thresh_r[NumCh];
+  logic [HoldoffW-1:0] holdoff_r[NumCh];
+  logic [FirTapW-1:0] fir_tap_r[FirTaps];
 
-  lh_out #(
-      .Variant(VariantC)
-  ) u_dut (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .paddr_i(paddr),
-      .psel_i(psel),
-      .penable_i(penable),
-      .pwrite_i(pwrite),
-      .pwdata_i(pwdata),
-      .pstrb_i(pstrb),
-      .pprot_i(3'b000),
-      .prdata_o(prdata),
-      .pready_o(pready),
-      .pslverr_o(pslverr),
-      .m_axis_tdata_o(tdata),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(tready),
-      .m_axis_tlast_o(tlast),
-      .irq_o(irq),
-      .cfg_o(cfg),
-      .thresh_o(thresh),
-      .holdoff_o(holdoff),
-      .fir_tap_o(fir_tap),
-      .rec_valid_i(rec_valid),
-      .rec_ready_o(rec_ready),
-      .rec_hdr_i(rec_hdr),
-      .rec_ch_i(rec_ch),
-      .cs_cmd_valid_o(cs_cmd_valid),
-      .cs_cmd_o(cs_cmd),
-      .cs_wr_valid_o(cs_wr_valid),
-      .cs_wr_ready_i(cs_wr_ready),
-      .cs_wr_o(cs_wr),
-      .cs_status_i(cs_status),
-      .cs_load_done_i(cs_load_done),
-      .cs_load_fail_i(cs_load_fail),
-      .armed_i(armed),
-      .queue_empty_i(queue_empty),
-      .seq_next_i(seq_next),
-      .event_cycles_i(event_cycles),
-      .bus_err_i(bus_err),
-      .ring_cor_i(ring_cor),
-      .ring_unc_i(ring_unc),
-      .cs_cor_i(cs_cor),
-      .cs_unc_i(cs_unc),
-      .cs_log_valid_i(cs_log_valid),
-      .cs_log_i(cs_log),
-      .cs_log_pop_o(cs_log_pop),
-      .cs_log_count_i(cs_log_count),
-      .cs_log_lost_i(cs_log_lost),
-      .ring_log_valid_i(ring_log_valid),
-      .ring_log_i(ring_log),
-      .ring_log_pop_o(ring_log_pop),
-      .ring_log_count_i(ring_log_count),
-      .ring_log_lost_i(ring_log_lost),
-      .retry_i(retry),
-      .check_fail_i(check_fail)
-  );
+  for (genvar v = 0; v < 2; v++) begin : g_dut
+    localparam lh_variant_e Variant = (v == 0) ? VariantC : VariantR;
+    logic selected;
+    dut_out_t out;
+    logic [ThrW-1:0] thresh[NumCh];
+    logic [HoldoffW-1:0] holdoff[NumCh];
+    logic [FirTapW-1:0] fir_tap[FirTaps];
 
-  lh_out #(
-      .Variant(VariantR)
-  ) u_dut_r (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .paddr_i(paddr),
-      .psel_i(psel_r),
-      .penable_i(penable),
-      .pwrite_i(pwrite),
-      .pwdata_i(pwdata),
-      .pstrb_i(pstrb),
-      .pprot_i(3'b000),
-      .prdata_o(prdata_r),
-      .pready_o(pready_r),
-      .pslverr_o(pslverr_r),
-      .m_axis_tdata_o(r_tdata),
-      .m_axis_tvalid_o(r_tvalid),
-      .m_axis_tready_i(1'b1),
-      .m_axis_tlast_o(r_tlast),
-      .irq_o(r_irq),
-      .cfg_o(r_cfg),
-      .thresh_o(r_thresh),
-      .holdoff_o(r_holdoff),
-      .fir_tap_o(r_fir_tap),
-      .rec_valid_i(1'b0),
-      .rec_ready_o(r_rec_ready),
-      .rec_hdr_i('0),
-      .rec_ch_i(idle_ch),
-      .cs_cmd_valid_o(r_cmd_valid),
-      .cs_cmd_o(r_cmd),
-      .cs_wr_valid_o(r_wr_valid),
-      .cs_wr_ready_i(1'b1),
-      .cs_wr_o(r_wr),
-      .cs_status_i(cs_status),
-      .cs_load_done_i(1'b0),
-      .cs_load_fail_i(1'b0),
-      .armed_i(1'b0),
-      .queue_empty_i(1'b1),
-      .seq_next_i('0),
-      .event_cycles_i('0),
-      .bus_err_i('0),
-      .ring_cor_i(1'b0),
-      .ring_unc_i(1'b0),
-      .cs_cor_i(1'b0),
-      .cs_unc_i(1'b0),
-      .cs_log_valid_i(1'b0),
-      .cs_log_i('0),
-      .cs_log_pop_o(r_log_pop),
-      .cs_log_count_i('0),
-      .cs_log_lost_i('0),
-      .ring_log_valid_i(1'b0),
-      .ring_log_i('0),
-      .ring_log_pop_o(r_ring_log_pop),
-      .ring_log_count_i('0),
-      .ring_log_lost_i('0),
-      .retry_i(1'b0),
-      .check_fail_i(1'b0)
-  );
+    assign selected = (target_r == (v == 1));
+
+    lh_out #(
+        .Variant(Variant)
+    ) u_dut (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .paddr_i(paddr),
+        .psel_i(psel && selected),
+        .penable_i(penable),
+        .pwrite_i(pwrite),
+        .pwdata_i(pwdata),
+        .pstrb_i(pstrb),
+        .pprot_i(3'b000),
+        .prdata_o(out.prdata),
+        .pready_o(out.pready),
+        .pslverr_o(out.pslverr),
+        .m_axis_tdata_o(out.tdata),
+        .m_axis_tvalid_o(out.tvalid),
+        .m_axis_tready_i(tready),
+        .m_axis_tlast_o(out.tlast),
+        .irq_o(out.irq),
+        .cfg_o(out.cfg),
+        .thresh_o(thresh),
+        .holdoff_o(holdoff),
+        .fir_tap_o(fir_tap),
+        .rec_valid_i(rec_valid && selected),
+        .rec_ready_o(out.rec_ready),
+        .rec_hdr_i(rec_hdr),
+        .rec_ch_i(rec_ch),
+        .cs_cmd_valid_o(out.cs_cmd_valid),
+        .cs_cmd_o(out.cs_cmd),
+        .cs_wr_valid_o(out.cs_wr_valid),
+        .cs_wr_ready_i(cs_wr_ready),
+        .cs_wr_o(out.cs_wr),
+        .cs_status_i(cs_status),
+        .cs_load_done_i(cs_load_done && selected),
+        .cs_load_fail_i(cs_load_fail && selected),
+        .armed_i(armed),
+        .queue_empty_i(queue_empty),
+        .seq_next_i(seq_next),
+        .event_cycles_i(event_cycles),
+        .bus_err_i(bus_err),
+        .ring_cor_i(ring_cor),
+        .ring_unc_i(ring_unc),
+        .cs_cor_i(cs_cor),
+        .cs_unc_i(cs_unc),
+        .cs_log_valid_i(cs_log_valid),
+        .cs_log_i(cs_log),
+        .cs_log_pop_o(out.cs_log_pop),
+        .cs_log_count_i(cs_log_count),
+        .cs_log_lost_i(cs_log_lost),
+        .ring_log_valid_i(ring_log_valid),
+        .ring_log_i(ring_log),
+        .ring_log_pop_o(out.ring_log_pop),
+        .ring_log_count_i(ring_log_count),
+        .ring_log_lost_i(ring_log_lost),
+        .retry_i(retry),
+        .check_fail_i(check_fail),
+        .sched_tmr_i(sched_tmr),
+        .cs_tmr_i(cs_tmr),
+        .cls_enable_o(out.cls_enable),
+        .raw_req_valid_o(out.raw_req_valid),
+        .raw_req_ready_i(raw_req_ready),
+        .raw_req_t_o(out.raw_req_t),
+        .raw_valid_i(raw_valid),
+        .raw_ready_o(out.raw_ready),
+        .raw_i(raw),
+        .raw_trailer_i(raw_trailer)
+    );
+  end
+
+  assign out_c = g_dut[0].out;
+  assign out_r = g_dut[1].out;
+  assign thresh_c = g_dut[0].thresh;
+  assign holdoff_c = g_dut[0].holdoff;
+  assign fir_tap_c = g_dut[0].fir_tap;
+  assign thresh_r = g_dut[1].thresh;
+  assign holdoff_r = g_dut[1].holdoff;
+  assign fir_tap_r = g_dut[1].fir_tap;
+
+  // SELECTED INSTANCE
+  dut_out_t dut;
+  assign dut = target_r ? out_r : out_c;
+
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [31:0] tdata;
+  logic tvalid;
+  logic tlast;
+  logic irq;
+  logic rec_ready;
+  logic cs_cmd_valid;
+  lh_cs_cmd_t cs_cmd;
+  logic cs_wr_valid;
+  lh_cs_wr_t cs_wr;
+  logic cs_log_pop;
+  logic ring_log_pop;
+
+  assign prdata = dut.prdata;
+  assign pready = dut.pready;
+  assign pslverr = dut.pslverr;
+  assign tdata = dut.tdata;
+  assign tvalid = dut.tvalid;
+  assign tlast = dut.tlast;
+  assign irq = dut.irq;
+  assign rec_ready = dut.rec_ready;
+  assign cs_cmd_valid = dut.cs_cmd_valid;
+  assign cs_cmd = dut.cs_cmd;
+  assign cs_wr_valid = dut.cs_wr_valid;
+  assign cs_wr = dut.cs_wr;
+  assign cs_log_pop = dut.cs_log_pop;
+  assign ring_log_pop = dut.ring_log_pop;
 
   // BOOKKEEPING
   int errors = 0;
@@ -226,9 +233,23 @@ module tb_out;
     checks++;
     if (!ok) begin
       errors++;
-      $display("ERROR %0t: %s", $time, what);
+      $display("ERROR %0t: %s%s", $time, target_r ? "-R " : "-C ", what);
     end
   endtask
+
+  // The instance that is not addressed must stay quiet.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      dut_out_t idle;
+      idle = target_r ? out_c : out_r;
+      check(
+          !idle.pready && !idle.pslverr && !idle.cs_cmd_valid && !idle.cs_wr_valid &&
+                !idle.cs_log_pop && !idle.ring_log_pop && !idle.tvalid,
+          "the instance not addressed is active");
+    end
+    if (rst_n)
+      check(!out_c.raw_req_valid && !out_c.raw_ready, "instance -C touched the raw readout");
+  end
 
   // REGISTER MODEL
   // Written from the register map: access, field mask and reset value of every register.
@@ -249,8 +270,10 @@ module tb_out;
   logic [31:0] model[int];
 
   function automatic void build_map();
+    map.delete();
+    model.delete();
     map[12'h000] = '{AccRo, 32'hFFFF_FFFF, 32'h4C48_5344};
-    map[12'h004] = '{AccRo, 32'h0000_FF01, 32'h0000_0C00};
+    map[12'h004] = '{AccRo, 32'h0000_FF01, target_r ? 32'h0000_0C01 : 32'h0000_0C00};
     map[12'h008] = '{AccRw, 32'h0000_0001, 32'h0};
     map[12'h00C] = '{AccRw, 32'h0000_0FFF, 32'h0000_0FFF};
     map[12'h010] = '{AccRw, 32'h0000_0F0F, 32'h0000_0102};
@@ -260,6 +283,13 @@ module tb_out;
     map[12'h020] = '{AccRw, 32'h0000_000F, 32'h0};
     map[12'h024] = '{AccRo, 32'hFFFF_FFFF, 32'h0};
     map[12'h028] = '{AccRo, 32'hFFFF_FFFF, 32'h0};
+    if (!target_r) begin
+      map[12'h02C] = '{AccRw, 32'h0000_0001, 32'h1};
+    end else begin
+      map[12'h030] = '{AccRw, 32'h0FFF_0F03, 32'h0FFF_0000};
+      map[12'h034] = '{AccRw, 32'hFFFF_FFFF, 32'h0};
+      map[12'h038] = '{AccRw, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    end
     for (int c = 0; c < 12; c++) begin
       map[12'h040+4*c] = '{AccRw, 32'hFFFF_FFFF, 32'h7FFF_FFFF};
       map[12'h080+4*c] = '{AccRw, 32'h0000_FFFF, 32'd16};
@@ -292,7 +322,7 @@ module tb_out;
   // live value of a read-only register from the inputs the testbench drives
   function automatic logic [31:0] live_value(input int a);
     case (a)
-      12'h018: return {29'b0, 1'b1, queue_empty, armed};
+      12'h018: return {29'b0, 1'b1, queue_empty, armed};  // record path drained
       12'h024: return seq_next;
       12'h028: return event_cycles;
       12'h314:
@@ -322,6 +352,7 @@ module tb_out;
 
   // APB BFM
   // Stimulus changes at the falling edge, so every signal is stable around the rising edge.
+  // Every access must see pready_o low in the first cycle of its access phase.
   task automatic apb(input logic write, input logic [11:0] a, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                      output int waits);
@@ -337,6 +368,7 @@ module tb_out;
     #1;
     waits = 0;
     while (!pready) begin
+      check(!pslverr, "pslverr without pready");
       @(negedge clk);
       #1;
       waits++;
@@ -347,6 +379,9 @@ module tb_out;
     #1;
     psel = 1'b0;
     penable = 1'b0;
+    if (rst_n && !(write && a == 12'h30C)) begin
+      check(waits == 1, $sformatf("access 0x%03x took %0d wait states, expected 1", a, waits));
+    end
   endtask
 
   task automatic apb_write(input logic [11:0] a, input logic [31:0] data, output logic err);
@@ -388,14 +423,28 @@ module tb_out;
 
   task automatic check_config_outputs(input string what);
     bit ok;
+    lh_cfg_t cfg;
+    lh_raw_sel_t sel;
+    cfg = dut.cfg;
     ok = (cfg.run == model[12'h008][0]) && (cfg.ch_en == model[12'h00C][11:0]) &&
         (cfg.coinc_win == model[12'h010][3:0]) && (cfg.coinc_mult == model[12'h010][11:8]) &&
         (cfg.delay_min == model[12'h014][10:0]) && (cfg.delay_max == model[12'h014][26:16]);
     for (int c = 0; c < 12; c++) begin
-      ok &= (thresh[c] == model[12'h040+4*c]);
-      ok &= (holdoff[c] == model[12'h080+4*c][15:0]);
+      ok &= ((target_r ? thresh_r[c] : thresh_c[c]) == model[12'h040+4*c]);
+      ok &= ((target_r ? holdoff_r[c] : holdoff_c[c]) == model[12'h080+4*c][15:0]);
     end
-    for (int k = 0; k < 64; k++) ok &= (fir_tap[k] == model[12'h100+4*k][15:0]);
+    for (int k = 0; k < 64; k++) begin
+      ok &= ((target_r ? fir_tap_r[k] : fir_tap_c[k]) == model[12'h100+4*k][15:0]);
+    end
+    if (target_r) begin
+      sel = g_dut[1].u_dut.raw_sel;
+      ok &= !dut.cls_enable;
+      ok &= (sel.enable == model[12'h030][0]) && (sel.no_pileup == model[12'h030][1]) &&
+          (sel.min_ch == model[12'h030][11:8]) && (sel.ch_mask == model[12'h030][27:16]) &&
+          (sel.amp_min == model[12'h034]) && (sel.chi2_max == model[12'h038]);
+    end else begin
+      ok &= (dut.cls_enable == model[12'h02C][0]);
+    end
     check(ok, {what, ": configuration outputs differ from the register model"});
   endtask
 
@@ -437,7 +486,6 @@ module tb_out;
       if (log_src.size() != 0) void'(log_src.pop_front());
       log_pops++;
     end
-    check(!r_log_pop, "-R popped an empty log");
     #1 log_src_drive();
   end
 
@@ -479,7 +527,6 @@ module tb_out;
       if (ring_src.size() != 0) void'(ring_src.pop_front());
       ring_pops++;
     end
-    check(!r_ring_log_pop, "-R popped an empty ring log");
     #1 ring_src_drive();
   end
 
@@ -500,9 +547,87 @@ module tb_out;
     end
   end
 
+  // RAW SOURCE
+  // Stands in for the ring's readout. It takes a request after a random delay and then offers
+  // the 12,288 beats of a xorshift sequence seeded from T, with the trailer on the last beat.
+  // Outside the last beat the trailer carries noise.
+  bit raw_eager = 1'b0;
+  bit raw_active = 1'b0;
+  int raw_beat = 0;
+  int raw_req_delay = -1;
+  int raw_requests = 0;
+  logic [31:0] raw_state;
+  logic [SidxW-1:0] raw_t;
+  bit raw_taken = 1'b0;
+  int raw_fd = 0;
+
+  function automatic logic [31:0] xorshift(input logic [31:0] x);
+    logic [31:0] y;
+    y = x ^ (x << 13);
+    y = y ^ (y >> 17);
+    y = y ^ (y << 5);
+    return y;
+  endfunction
+
+  function automatic logic [31:0] raw_seed(input logic [31:0] t);
+    logic [31:0] s;
+    s = t ^ 32'h9E37_79B9;
+    return (s == 0) ? 32'h1 : s;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_active = 1'b0;
+      raw_taken  = 1'b0;
+    end else begin
+      raw_taken = raw_valid && out_r.raw_ready;
+      if (raw_taken) begin
+        check(raw_active, "raw beat taken outside a readout");
+        raw_beat++;
+        raw_state = xorshift(raw_state);
+        if (raw_beat == RawBeats) raw_active = 1'b0;
+      end
+      if (raw_req_ready && out_r.raw_req_valid) begin
+        check(!raw_active, "raw request while a readout is still running");
+        raw_active = 1'b1;
+        raw_beat = 0;
+        raw_t = out_r.raw_req_t;
+        raw_state = xorshift(raw_seed(out_r.raw_req_t));
+        raw_requests++;
+        if (raw_fd != 0) $fwrite(raw_fd, "REQ %0d %0d\n", out_r.raw_req_t, cycle);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      raw_req_ready = 1'b0;
+      raw_valid = 1'b0;
+      raw_req_delay = -1;
+    end else begin
+      raw_req_ready = 1'b0;
+      if (out_r.raw_req_valid && !raw_active) begin
+        if (raw_req_delay < 0) raw_req_delay = $urandom_range(0, 4);
+        if (raw_req_delay == 0) raw_req_ready = 1'b1;
+        raw_req_delay--;
+      end else begin
+        raw_req_delay = -1;
+      end
+      if (!raw_valid || raw_taken) begin
+        raw_valid = raw_active && (raw_eager || $urandom_range(0, 9) < 7);
+      end
+    end
+    raw.data = raw_valid ? raw_state : $urandom();
+    raw.last = raw_valid ? (raw_beat == RawBeats - 1) : 1'($urandom());
+    raw_trailer = (raw_valid && raw.last) ? 24'(xorshift(raw_state)) : 24'($urandom());
+  end
+
   // RECORD SOURCE AND SINK
   logic [HdrBits-1:0] desc_hdr[NumDesc];
   logic [NumCh*ChBits-1:0] desc_ch[NumDesc];
+  logic [HdrBits-1:0] raw_hdr[MaxRawCases];
+  logic [NumCh*ChBits-1:0] raw_ch[MaxRawCases];
+  logic [127:0] raw_ctrl[MaxRawCases];
   int next_desc = 0;
   int handed = 0;
   int received = 0;
@@ -510,12 +635,13 @@ module tb_out;
   bit source_on = 1'b0;
   bit source_eager = 1'b0;
   int source_limit = NumDesc;
+  bit source_raw = 1'b0;
   bit log_records = 1'b1;
   int busy_cycles = 0;
   int words_taken = 0;
   int fd;
   logic [31:0] rec_words[$];
-  bit in_reset_phase = 1'b0;
+  longint rec_first_cycle;
   logic hold_valid;
   bit clocked_in_reset = 1'b0;
   logic [31:0] hold_data;
@@ -541,8 +667,13 @@ module tb_out;
             0, 3
         ) == 0)) begin
       rec_valid = 1'b1;
-      rec_hdr   = desc_hdr[next_desc];
-      for (int c = 0; c < NumCh; c++) rec_ch[c] = desc_ch[next_desc][c*ChBits+:ChBits];
+      if (source_raw) begin
+        rec_hdr = raw_hdr[next_desc];
+        for (int c = 0; c < NumCh; c++) rec_ch[c] = raw_ch[next_desc][c*ChBits+:ChBits];
+      end else begin
+        rec_hdr = desc_hdr[next_desc];
+        for (int c = 0; c < NumCh; c++) rec_ch[c] = desc_ch[next_desc][c*ChBits+:ChBits];
+      end
     end
   end
 
@@ -550,35 +681,53 @@ module tb_out;
     if (rst_n && rec_valid && rec_ready) begin
       #1;
       rec_valid = 1'b0;
+      rec_hdr = HdrBits'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+      for (int c = 0; c < NumCh; c++) begin
+        rec_ch[c] = ChBits'({$urandom(), $urandom(), $urandom(), $urandom()});
+      end
       next_desc++;
       handed++;
     end
   end
 
+  bit req_seen = 1'b0;
+
+  // SINK
   always @(posedge clk) begin
     if (!rst_n) begin
+      req_seen = 1'b0;
       // Flops that start with reset already low are first cleared at this edge.
       if (clocked_in_reset) begin
         check(!tvalid && !tlast, "AXI valid or last high in reset");
         check(!rec_ready, "descriptor ready in reset");
+        check(!out_r.raw_req_valid && !out_r.raw_ready, "raw request or raw ready high in reset");
       end
       clocked_in_reset = 1'b1;
       hold_valid = 1'b0;
     end else begin
       if (hold_valid) begin
         check(tvalid && tdata == hold_data && tlast == hold_last,
-              "AXI word changed or dropped before it was accepted");
+              "AXI word changed or dropped start_count it was accepted");
       end
       hold_valid = tvalid && !tready;
       hold_data  = tdata;
       hold_last  = tlast;
+      if (rec_valid && rec_ready && raw_fd != 0) begin
+        $fwrite(raw_fd, "TAKE %0d\n", cycle);
+      end
+      if (out_r.raw_req_valid && !req_seen && raw_fd != 0) begin
+        $fwrite(raw_fd, "REQV %0d\n", cycle);
+      end
+      req_seen = out_r.raw_req_valid;
+
       if (words_taken > 0) busy_cycles++;
       if (tvalid && tready) begin
+        if (rec_words.size() == 0) rec_first_cycle = cycle;
         rec_words.push_back(tdata);
         words_taken++;
         if (tlast) begin
           if (log_records) begin
-            $fwrite(fd, "R");
+            $fwrite(fd, "R %0d", cycle - rec_first_cycle + 1);
             foreach (rec_words[i]) $fwrite(fd, " %08x", rec_words[i]);
             $fwrite(fd, "\n");
           end
@@ -588,6 +737,13 @@ module tb_out;
       end
     end
   end
+
+  task automatic reset_block(input int cycles);
+    rst_async_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_async_n = 1'b1;
+    while (!rst_n) @(negedge clk);
+  endtask
 
   // MAIN SEQUENCE
   logic [31:0] rd;
@@ -599,12 +755,12 @@ module tb_out;
     rst_async_n = 1'b1;
     #1;
     rst_async_n = 1'b0;
-    build_map();
-    fd = $fopen("records.txt", "w");
     $readmemh("desc_hdr.hex", desc_hdr);
     $readmemh("desc_ch.hex", desc_ch);
+    $readmemh("raw_hdr.hex", raw_hdr);
+    $readmemh("raw_ch.hex", raw_ch);
+    $readmemh("raw_ctrl.hex", raw_ctrl);
     psel = 1'b0;
-    psel_r = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
@@ -622,9 +778,65 @@ module tb_out;
     seq_next = 32'h1234_5678;
     event_cycles = 32'd39_876;
     bus_err = '0;
-    {ring_cor, ring_unc, cs_cor, cs_unc, retry, check_fail} = '0;
+    {ring_cor, ring_unc, cs_cor, cs_unc, retry, check_fail, sched_tmr, cs_tmr} = '0;
 
-    // first access: set up during reset, access phase held until the first cycle after it
+    for (int v = 0; v < 2; v++) begin
+      target_r = (v == 1);
+      build_map();
+      fd = $fopen(target_r ? "records_r.txt" : "records.txt", "w");
+
+      // FIRST ACCESSES AFTER RESET
+      run_reset_access_checks();
+
+      // RESET VALUES
+      reset_block(2);
+      model_reset();
+      check_all_registers("reset value");
+      check_config_outputs("reset");
+
+      // READ-WRITE REGISTERS
+      for (int pass = 0; pass < 2; pass++) begin
+        foreach (map[a]) begin
+          if (map[a].acc == AccRw) expect_write(12'(a), $urandom(), 1'b0, "random write");
+        end
+        check_all_registers("read back");
+        check_config_outputs("after writes");
+      end
+      run_sample_point_checks();
+
+      // PSLVERR
+      run_error_checks();
+
+      // STORE LOAD PATH
+      run_store_checks();
+
+      // RANDOM ACCESSES
+      run_random_checks();
+
+      // COUNTERS, INTERRUPT AND TMR
+      run_counter_checks();
+
+      // RECORDS
+      run_record_checks();
+      $fclose(fd);
+
+      // RAW WINDOWS
+      if (target_r) run_raw_checks();
+
+      // ERROR LOGS
+      run_log_checks();
+      run_ring_log_checks();
+    end
+
+    $display("tb_out: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_out: FAIL");
+    $display("tb_out: PASS");
+    $finish;
+  end
+
+  // FIRST ACCESSES AFTER RESET
+  task automatic run_reset_access_checks();
+    // a read whose access phase is in progress at the end of reset
     rst_async_n = 1'b0;
     repeat (3) @(negedge clk);
     psel   = 1'b1;
@@ -640,114 +852,83 @@ module tb_out;
       waits++;
     end
     check(rst_n, "pready high before the end of reset");
-    check(waits == 2, $sformatf("pready rose %0d cycles after reset release, expected 2", waits));
-    check(prdata == 32'h4C48_5344 && !pslverr, "ID read in the first cycle after reset");
+    check(waits == 3, $sformatf("pready rose %0d cycles after reset release, expected 3", waits));
+    check(prdata == 32'h4C48_5344 && !pslverr, "ID read completing after reset");
     @(posedge clk);
     #1;
     psel = 1'b0;
     penable = 1'b0;
 
-    // a write whose access phase is the first cycle after a second reset
+    // a write whose setup phase is the last cycle in reset and whose access phase is the first
+    // cycle after it
     @(negedge clk);
     rst_async_n = 1'b0;
     @(negedge clk);
-    psel = 1'b1;
+    rst_async_n = 1'b1;
+    @(negedge clk);
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = 12'h00C;
+    paddr  = 12'h00C;
     pwdata = 32'h0000_0A5A;
-    pstrb = 4'hF;
-    rst_async_n = 1'b1;
+    pstrb  = 4'hF;
+    check(!rst_n, "setup phase not in the last cycle of reset");
     @(negedge clk);
+    check(rst_n, "access phase does not start in the first cycle after reset");
     penable = 1'b1;
-    while (!rst_n) @(negedge clk);
-    check(pready && !pslverr, "write in the first cycle after reset not completed at once");
+    #1;
+    check(!pready, "pready high in the first cycle of the access phase after reset");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr, "write in the first cycle after reset not completed after one wait");
+    check(dut.cfg.ch_en == 12'hFFF, "CH_EN changed before the end of its access phase");
     @(posedge clk);
     #1;
     psel = 1'b0;
     penable = 1'b0;
-    check(cfg.ch_en == 12'hA5A, "CH_EN write in the first cycle after reset lost");
+    check(dut.cfg.ch_en == 12'hA5A, "CH_EN write not effective in the cycle after its access");
 
-    // RESET VALUES
+    // a read whose setup phase is the first cycle after reset
+    @(negedge clk);
     rst_async_n = 1'b0;
-    repeat (2) @(negedge clk);
+    @(negedge clk);
     rst_async_n = 1'b1;
-    model_reset();
-    check_all_registers("reset value");
-    check_config_outputs("reset");
-    run_variant_r_checks();
-
-    // READ-WRITE REGISTERS
-    for (int pass = 0; pass < 2; pass++) begin
-      foreach (map[a]) begin
-        if (map[a].acc == AccRw) expect_write(12'(a), $urandom(), 1'b0, "random write");
-      end
-      check_all_registers("read back");
-      check_config_outputs("after writes");
-    end
-
-    // PSLVERR
-    run_error_checks();
-
-    // STORE LOAD PATH
-    run_store_checks();
-
-    // RANDOM ACCESSES
-    run_random_checks();
-
-    // COUNTERS, INTERRUPT AND TMR
-    run_counter_checks();
-
-    // RECORDS
-    run_record_checks();
-
-    // ERROR LOGS
-    run_log_checks();
-    run_ring_log_checks();
-
-    $fclose(fd);
-    $display("tb_out: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "tb_out: FAIL");
-    $display("tb_out: PASS");
-    $finish;
-  end
-
-  // VARIANT R
-  task automatic run_variant_r_checks();
-    logic [31:0] data;
-    int waits;
-    psel_r = 1'b1;
-    apb_r(1'b0, 12'h004, 32'h0, data, err);
-    check(data == 32'h0000_0C01 && !err, $sformatf("-R CONFIG reads %08x", data));
-    cs_status = '0;
-    apb_r(1'b1, 12'h300, 32'h0000_010C, data, err);
-    check(err, "-R begin of set 12 not refused");
-    apb_r(1'b1, 12'h300, 32'h0000_010B, data, err);
-    check(!err, "-R begin of set 11 refused");
-    psel_r = 1'b0;
+    while (!rst_n) @(negedge clk);
+    apb_read(12'h00C, rd, err);
+    check(rd == 32'h0000_0FFF && !err, $sformatf("CH_EN read after reset %08x", rd));
   endtask
 
-  task automatic apb_r(input logic write, input logic [11:0] a, input logic [31:0] data,
-                       output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    psel_r  = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = a;
-    pwdata  = data;
-    pstrb   = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    penable = 1'b1;
-    #1;
-    while (!pready_r) begin
-      @(negedge clk);
-      #1;
-    end
-    rdata = prdata_r;
-    err   = pslverr_r;
-    @(posedge clk);
-    #1;
-    psel_r  = 1'b0;
-    penable = 1'b0;
+  // READ SAMPLE POINT AND WRITE TIMING
+  // A read returns the register as in the first cycle of its access phase. A counter pulse in
+  // the setup cycle is seen, one in the first access cycle is not.
+  task automatic run_sample_point_checks();
+    logic [31:0] start_count;
+    apb_read(12'h220, start_count, err);
+    fork
+      apb_read(12'h220, rd, err);
+      begin
+        @(negedge clk);
+        retry = 1'b1;
+        @(negedge clk);
+        retry = 1'b0;
+      end
+    join
+    check(rd == start_count + 1, $sformatf(
+          "pulse in the setup cycle: CNT_RETRY %0d, expected %0d", rd, start_count + 1));
+    fork
+      apb_read(12'h220, rd, err);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        retry = 1'b1;
+        @(negedge clk);
+        retry = 1'b0;
+      end
+    join
+    check(rd == start_count + 1, $sformatf(
+          "pulse in the first access cycle: CNT_RETRY %0d, expected %0d", rd, start_count + 1));
+    apb_read(12'h220, rd, err);
+    check(rd == start_count + 2, $sformatf("CNT_RETRY %0d after two pulses", rd));
+    model[12'h220] = start_count + 2;
   endtask
 
   // ERROR RESPONSES
@@ -755,6 +936,7 @@ module tb_out;
     logic [31:0] saved[int];
     int cmds;
     foreach (model[a]) saved[a] = model[a];
+    wr_count = 0;
 
     // unmapped addresses, read and write
     for (int a = 0; a < 4096; a += 4) begin
@@ -795,6 +977,11 @@ module tb_out;
     expect_write(12'h300, 32'h0000_0303, 1'b1, "op 3");
     expect_write(12'h300, 32'h0000_0203, 1'b1, "commit with no set loading");
     expect_write(12'h30C, 32'h0, 1'b1, "word write with no set loading");
+    if (target_r) begin
+      expect_write(12'h300, 32'h0000_010C, 1'b1, "begin of set 12 in -R");
+      expect_write(12'h300, 32'h0000_010B, 1'b0, "begin of set 11 in -R");
+      cmds++;
+    end
     cs_status.loading_any = 1'b1;
     cs_status.loading_set = 4'd3;
     cs_status.loading = 13'h8;
@@ -840,13 +1027,14 @@ module tb_out;
           last_cmd.crc == 32'hCAFE_F00D,
         "commit command not passed on");
     cs_status.loading_set = 4'd12;
-    expect_write(12'h300, 32'h0000_020C, 1'b0, "commit of the classifier set in -C");
+    expect_write(12'h300, 32'h0000_020C, target_r, "commit of the classifier set");
     cs_status = '0;
   endtask
 
   // STORE WORD WRITES
   task automatic run_store_checks();
     int writes;
+    wr_count = 0;
     cs_status = '0;
     cs_status.loading_any = 1'b1;
     cs_status.loading_set = 4'd7;
@@ -870,7 +1058,19 @@ module tb_out;
         "word write content");
     model[12'h304] = 32'd1026;
     expect_read(12'h304, "CS_ADDR after a word write");
-    expect_write(12'h30C, 32'h0000_0001, 1'b0, "word write 1026");
+    fork
+      apb(1'b1, 12'h30C, 32'h0000_0001, 4'hF, rd, err, waits);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        #2;
+        check(!cs_wr_valid, "word write offered in the first access cycle");
+        @(negedge clk);
+        #2;
+        check(cs_wr_valid && cs_wr.word == 11'd1026, "word write not offered from a flop");
+      end
+    join
+    check(!err && waits == 1, $sformatf("word write 1026: err %0b, %0d wait cycles", err, waits));
     check(wr_count == writes + 2 && last_wr.word == 11'd1026, "second word write");
     model[12'h304] = 32'd1027;
     expect_write(12'h30C, 32'h0, 1'b1, "word write after the last word");
@@ -879,13 +1079,14 @@ module tb_out;
   endtask
 
   // RANDOM ACCESSES
-  // Legality of store accesses as the load protocol states it, for the -C variant.
+  // Legality of store accesses as the load protocol states it.
   function automatic bit cmd_legal(input logic [31:0] data, input lh_cs_status_t st);
     logic [1:0] op;
     logic [3:0] set;
     op  = data[9:8];
     set = data[3:0];
     if (set > 4'd12) return 1'b0;
+    if (target_r && set == 4'd12) return 1'b0;
     if (op == 2'd1) return !st.commit_busy && !(st.loading_any && st.loading_set != set);
     if (op == 2'd2)
       return st.loading_any && !st.begin_pending && !st.commit_busy && st.loading_set == set;
@@ -943,6 +1144,7 @@ module tb_out;
       if ($urandom_range(0, 9) == 0) a = 12'h304;
       if ($urandom_range(0, 9) == 0) a = 12'h340;
       if ($urandom_range(0, 9) == 0) a = 12'h348;
+      if ($urandom_range(0, 19) == 0) a = 12'h02C + 4 * $urandom_range(0, 3);
       write = ($urandom_range(0, 1) == 0);
 
       // error log entries and lost count offered by the store
@@ -952,7 +1154,7 @@ module tb_out;
       end
       if ($urandom_range(0, 19) == 0) cs_log_lost = 16'($urandom());
       if ($urandom_range(0, 2) == 0 && ring_src.size() < 8) begin
-        ring_src_push(lh_ring_log_reader_e'($urandom_range(1, 3)), $urandom_range(0, 11),
+        ring_src_push(lh_ring_log_reader_e'($urandom_range(0, 3)), $urandom_range(0, 11),
                       $urandom_range(0, 1023));
       end
       if ($urandom_range(0, 19) == 0) ring_log_lost = 16'($urandom());
@@ -1033,8 +1235,9 @@ module tb_out;
     check_all_registers("after random accesses");
     check_config_outputs("after random accesses");
     check(counts["store"] > 50 && counts["store refused"] > 50, "random store accesses too few");
-    $display("random: %0d completed, %0d refused, %0d store accesses taken, %0d refused",
-             counts["completed"], counts["refused"], counts["store"], counts["store refused"]);
+    $display("random %s: %0d completed, %0d refused, %0d store accesses taken, %0d refused",
+             target_r ? "-R" : "-C", counts["completed"], counts["refused"], counts["store"],
+             counts["store refused"]);
   endtask
 
   // COUNTERS
@@ -1054,11 +1257,31 @@ module tb_out;
     {ring_cor, ring_unc, cs_cor, cs_unc, retry, check_fail} = '0;
   endtask
 
+  // Drives sched_tmr_i and cs_tmr_i from two bit patterns, one bit per cycle, and returns the
+  // number of cycles in which either is high.
+  task automatic pulse_tmr_inputs(input logic [15:0] sched, input logic [15:0] store,
+                                  output int want);
+    want = 0;
+    for (int i = 0; i < 16; i++) begin
+      @(negedge clk);
+      sched_tmr = sched[i];
+      cs_tmr = store[i];
+      if (sched[i] || store[i]) want++;
+    end
+    @(negedge clk);
+    sched_tmr = 1'b0;
+    cs_tmr = 1'b0;
+  endtask
+
   task automatic run_counter_checks();
     int n = 30;
     int tmr_upsets;
+    int want_tmr;
     logic [31:0] upset_value;
     int want[int];
+    reset_block(2);
+    model_reset();
+    check_config_outputs("counter start");
     pulse_inputs(n);
     want[12'h208] = 0;
     for (int i = 0; i < n; i++) want[12'h208] += i % 4;
@@ -1076,41 +1299,113 @@ module tb_out;
 
     // TMR copy upsets: counted per cycle, outputs keep the voted value
     apb_read(12'h20C, rd, err);
-    check(rd == 0, "CNT_TMR not zero before any upset");
+    check(rd == 0, "CNT_TMR not zero start_count any upset");
     tmr_upsets = 0;
-    @(negedge clk);
-    force u_dut.u_regs.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q = 32'h0;
-    repeat (3) @(negedge clk);
-    check(thresh[3] == model[12'h04C], "voted threshold followed an upset copy");
-    release u_dut.u_regs.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q;
-    @(negedge clk);
-    tmr_upsets += 4;
-    upset_value = ~model[12'h008];
-    force u_dut.u_regs.u_ctrl.g_copy[0].u_copy.copy_q = upset_value[0];
-    @(negedge clk);
-    release u_dut.u_regs.u_ctrl.g_copy[0].u_copy.copy_q;
-    @(negedge clk);
-    tmr_upsets += 2;
-    upset_value = ~model[12'h1FC];
-    force u_dut.u_regs.g_tap[63].u_tap.g_copy[2].u_copy.copy_q = upset_value[15:0];
-    @(negedge clk);
-    release u_dut.u_regs.g_tap[63].u_tap.g_copy[2].u_copy.copy_q;
-    @(negedge clk);
-    tmr_upsets += 2;
-    force u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q = 4'hF;
-    @(negedge clk);
-    release u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q;
-    @(negedge clk);
-    tmr_upsets += 2;
-    upset_value = ~model[12'h310];
-    force u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q = upset_value;
-    @(negedge clk);
-    release u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q;
-    @(negedge clk);
-    tmr_upsets += 2;
+    if (!target_r) begin
+      @(negedge clk);
+      force g_dut[0].u_dut.u_regs.u_cfg.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q = 32'h0;
+      repeat (3) @(negedge clk);
+      check(thresh_c[3] == model[12'h04C], "voted threshold followed an upset copy");
+      release g_dut[0].u_dut.u_regs.u_cfg.g_ch[3].u_thresh.g_copy[1].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 4;
+      upset_value = ~model[12'h008];
+      force g_dut[0].u_dut.u_regs.u_cfg.u_ctrl.g_copy[0].u_copy.copy_q = upset_value[0];
+      @(negedge clk);
+      release g_dut[0].u_dut.u_regs.u_cfg.u_ctrl.g_copy[0].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      upset_value = ~model[12'h1FC];
+      force g_dut[0].u_dut.u_regs.u_cfg.g_tap[63].u_tap.g_copy[2].u_copy.copy_q = upset_value[15:0];
+      @(negedge clk);
+      release g_dut[0].u_dut.u_regs.u_cfg.g_tap[63].u_tap.g_copy[2].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      force g_dut[0].u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q = 4'hF;
+      @(negedge clk);
+      release g_dut[0].u_dut.u_regs.u_irq_status.g_copy[2].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      upset_value = ~model[12'h310];
+      force g_dut[0].u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q = upset_value;
+      @(negedge clk);
+      release g_dut[0].u_dut.u_regs.u_cs_crc.g_copy[0].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      upset_value = ~model[12'h02C];
+      force g_dut[0].u_dut.u_regs.u_cfg.g_class_ctrl.u_class_ctrl.g_copy[1].u_copy.copy_q =
+          upset_value[0];
+      @(negedge clk);
+      check(dut.cls_enable == model[12'h02C][0], "cls_enable_o followed an upset copy");
+      release g_dut[0].u_dut.u_regs.u_cfg.g_class_ctrl.u_class_ctrl.g_copy[1].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+    end else begin
+      @(negedge clk);
+      upset_value = ~model[12'h030];
+      force g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_sel.g_copy[0].u_copy.copy_q = {
+        upset_value[27:16], upset_value[11:8], upset_value[1:0]
+      };
+      @(negedge clk);
+      release g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_sel.g_copy[0].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      upset_value = ~model[12'h034];
+      force g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_amp_min.g_copy[2].u_copy.copy_q =
+          upset_value;
+      repeat (2) @(negedge clk);
+      release g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_amp_min.g_copy[2].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 3;
+      upset_value = ~model[12'h038];
+      force g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_chi2_max.g_copy[1].u_copy.copy_q =
+          upset_value;
+      @(negedge clk);
+      check_config_outputs("with an upset copy of RAW_CHI2_MAX");
+      release g_dut[1].u_dut.u_regs.u_cfg.g_raw_sel.u_raw_chi2_max.g_copy[1].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+      upset_value = ~model[12'h014];
+      force g_dut[1].u_dut.u_regs.u_cfg.u_delay_max.g_copy[0].u_copy.copy_q = upset_value[26:16];
+      @(negedge clk);
+      release g_dut[1].u_dut.u_regs.u_cfg.u_delay_max.g_copy[0].u_copy.copy_q;
+      @(negedge clk);
+      tmr_upsets += 2;
+    end
     repeat (2) @(negedge clk);
     apb_read(12'h20C, rd, err);
     check(rd == tmr_upsets, $sformatf("CNT_TMR = %0d after upsets, expected %0d", rd, tmr_upsets));
+
+    // CNT_TMR from the scheduler and the store, alone and overlapping
+    pulse_tmr_inputs(16'b0000_0000_0000_0111, 16'b0, want_tmr);
+    tmr_upsets += want_tmr;
+    pulse_tmr_inputs(16'b0, 16'b0000_0000_0011_0000, want_tmr);
+    tmr_upsets += want_tmr;
+    pulse_tmr_inputs(16'b0101_0000_1110_0001, 16'b0011_0000_0111_1000, want_tmr);
+    tmr_upsets += want_tmr;
+    repeat (2) @(negedge clk);
+    apb_read(12'h20C, rd, err);
+    check(rd == tmr_upsets, $sformatf(
+          "CNT_TMR = %0d after scheduler and store pulses, expected %0d", rd, tmr_upsets));
+
+    // an own copy mismatch in the cycles of an input pulse counts once per cycle
+    @(negedge clk);
+    sched_tmr = 1'b1;
+    if (target_r)
+      force g_dut[1].u_dut.u_regs.u_cfg.u_ch_en.g_copy[1].u_copy.copy_q = ~model[12'h00C][11:0];
+    else force g_dut[0].u_dut.u_regs.u_cfg.u_ch_en.g_copy[1].u_copy.copy_q = ~model[12'h00C][11:0];
+    @(negedge clk);
+    cs_tmr = 1'b1;
+    if (target_r) release g_dut[1].u_dut.u_regs.u_cfg.u_ch_en.g_copy[1].u_copy.copy_q;
+    else release g_dut[0].u_dut.u_regs.u_cfg.u_ch_en.g_copy[1].u_copy.copy_q;
+    @(negedge clk);
+    sched_tmr = 1'b0;
+    cs_tmr = 1'b0;
+    tmr_upsets += 2;
+    repeat (2) @(negedge clk);
+    apb_read(12'h20C, rd, err);
+    check(rd == tmr_upsets, $sformatf(
+          "CNT_TMR = %0d after overlapping causes, expected %0d", rd, tmr_upsets));
     model[12'h20C] = tmr_upsets;
     check_all_registers("after copy upsets");
     check_config_outputs("after copy upsets");
@@ -1136,9 +1431,13 @@ module tb_out;
     check(irq, "irq not raised by an unmasked cause");
     model[12'h01C] = 32'hC;
     expect_read(12'h01C, "IRQ_STATUS load done");
+
+    // The clear takes effect at the end of the second access cycle. A cause in that cycle is
+    // kept.
     fork
       expect_write(12'h01C, 32'h4, 1'b0, "RW1C of load done");
       begin
+        @(negedge clk);
         @(negedge clk);
         @(negedge clk);
         cs_load_done = 1'b1;
@@ -1160,6 +1459,13 @@ module tb_out;
     int received_at_reset;
     int want_events;
     int want_overflows;
+    next_desc = 0;
+    handed = 0;
+    received = 0;
+    source_limit = NumDesc;
+    source_eager = 1'b0;
+    source_raw = 1'b0;
+    log_records = 1'b1;
     expect_write(12'h01C, 32'hF, 1'b0, "clear IRQ_STATUS");
     model[12'h01C] = 32'h0;
     source_on = 1'b1;
@@ -1204,6 +1510,7 @@ module tb_out;
         check(rd[2] == 1'b0, "STATUS.OUTPUT_IDLE high while records are being sent");
       end
     end
+    source_on = 1'b0;
     repeat (5) @(negedge clk);
     want_events = 0;
     want_overflows = 0;
@@ -1243,17 +1550,102 @@ module tb_out;
       words_taken = 0;
       busy_cycles = 0;
       timeout = 0;
+      source_on = 1'b1;
       while (received - start_received < perf_records && timeout < 20000) begin
         @(negedge clk);
         timeout++;
       end
+      source_on = 1'b0;
       check(words_taken == perf_words, $sformatf(
             "%0d words taken, expected %0d", words_taken, perf_words));
       check(busy_cycles == perf_words - 1, $sformatf(
             "%0d words took %0d cycles from first to last", perf_words, busy_cycles + 1));
-      $display("throughput: %0d records, %0d words in %0d cycles", perf_records, words_taken,
-               busy_cycles + 1);
+      $display("throughput %s: %0d records, %0d words in %0d cycles", target_r ? "-R" : "-C",
+               perf_records, words_taken, busy_cycles + 1);
+      source_eager = 1'b0;
+      log_records  = 1'b1;
+      words_taken  = 0;
     end
+  endtask
+
+  // RAW WINDOWS
+  // Each case sets the three RAW registers, hands one descriptor and waits for its record. The
+  // selection and the expected record come from check.py. Control word bits: 3:0 sink pattern,
+  // 4 eager raw source, 5 and 6 rewrite the RAW registers after the take to select nothing or
+  // everything, 31:16 number of sink words after which the block is reset (0 for none).
+  task automatic run_raw_checks();
+    int num_cases;
+    int raw_records;
+    int timeout;
+    num_cases = 0;
+    while (num_cases < MaxRawCases && raw_ctrl[num_cases][127:96] != 32'hFFFF_FFFF) num_cases++;
+    raw_fd = $fopen("raw.txt", "w");
+    fd = raw_fd;
+    source_raw = 1'b1;
+    source_eager = 1'b1;
+    log_records = 1'b1;
+    next_desc = 0;
+    raw_requests = 0;
+    raw_records = received;
+    for (int i = 0; i < num_cases; i++) begin
+      logic [31:0] ctrl;
+      int reset_at;
+      int start_received;
+      ctrl = raw_ctrl[i][31:0];
+      reset_at = int'(ctrl[31:16]);
+      expect_write(12'h030, raw_ctrl[i][127:96], 1'b0, "RAW_SEL");
+      expect_write(12'h034, raw_ctrl[i][95:64], 1'b0, "RAW_AMP_MIN");
+      expect_write(12'h038, raw_ctrl[i][63:32], 1'b0, "RAW_CHI2_MAX");
+      sink_pattern = int'(ctrl[3:0]);
+      raw_eager = ctrl[4];
+      $fwrite(raw_fd, "CASE %0d\n", i);
+      next_desc = i;
+      source_limit = i + 1;
+      start_received = received;
+      source_on = 1'b1;
+      timeout = 0;
+      if (ctrl[6:5] != 2'b00) begin
+        while (next_desc == i && timeout < 1000) begin
+          @(negedge clk);
+          timeout++;
+        end
+        expect_write(12'h030, ctrl[5] ? 32'h0000_0D00 : 32'h0FFF_0001, 1'b0, "RAW_SEL after take");
+        expect_write(12'h034, ctrl[5] ? 32'h7FFF_FFFF : 32'h8000_0000, 1'b0,
+                     "RAW_AMP_MIN after take");
+        expect_write(12'h038, ctrl[5] ? 32'h0 : 32'hFFFF_FFFF, 1'b0, "RAW_CHI2_MAX after take");
+      end
+      while (received == start_received && timeout < 200000) begin
+        @(negedge clk);
+        timeout++;
+        if (reset_at != 0 && rec_words.size() >= reset_at) break;
+      end
+      source_on = 1'b0;
+      if (reset_at != 0) begin
+        check(received == start_received, "record finished start_count its reset point");
+        $fwrite(raw_fd, "RESET\n");
+        rst_async_n = 1'b0;
+        rec_words.delete();
+        @(negedge clk);
+        check(!out_r.raw_req_valid && !out_r.raw_ready && !tvalid,
+              "raw request, raw ready or tvalid high in reset");
+        rst_async_n = 1'b1;
+        while (!rst_n) @(negedge clk);
+        model_reset();
+        repeat (20) @(negedge clk);
+        check(!out_r.raw_req_valid && !tvalid, "record resumed after reset");
+      end else begin
+        check(timeout < 200000, $sformatf("raw case %0d did not finish", i));
+      end
+      repeat (4) @(negedge clk);
+    end
+    $display("raw windows: %0d cases, %0d readouts requested, %0d records", num_cases,
+             raw_requests, received - raw_records);
+    $fclose(raw_fd);
+    raw_fd = 0;
+    source_raw = 1'b0;
+    source_eager = 1'b0;
+    raw_eager = 1'b0;
+    sink_pattern = 0;
   endtask
 
   task automatic run_log_checks();
@@ -1261,10 +1653,8 @@ module tb_out;
     int pops;
 
     // reset values with an empty log
-    rst_async_n = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_async_n = 1'b1;
-    while (!rst_n) @(negedge clk);
+    reset_block(2);
+    model_reset();
     expect_read(12'h340, "ERRLOG_DATA after reset");
     expect_read(12'h344, "ERRLOG_STATUS after reset");
 
@@ -1295,6 +1685,22 @@ module tb_out;
     apb_read(12'h340, data, err);
     check(!err && data == 32'h0, $sformatf("empty log reads %08x", data));
     check(log_pops == pops + 3, "read of an empty log popped");
+
+    // An entry that arrives after the first access cycle of a read of an empty log is neither
+    // returned nor popped.
+    fork
+      apb_read(12'h340, data, err);
+      begin
+        repeat (3) @(negedge clk);
+        #2;
+        log_src_push(CsLogCor, 1, 11'h011);
+      end
+    join
+    check(!err && data == 32'h0, $sformatf("late entry returned by the read: %08x", data));
+    check(log_pops == pops + 3, "late entry popped by a read that did not return it");
+    apb_read(12'h340, data, err);
+    check(!err && data == 32'h9001_0011, $sformatf("late entry read %08x", data));
+    check(log_pops == pops + 4, "late entry not popped by its own read");
     cs_log_lost = '0;
     log_src_drive();
   endtask
@@ -1305,10 +1711,8 @@ module tb_out;
     int store_pops;
 
     // reset values with an empty log
-    rst_async_n = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_async_n = 1'b1;
-    while (!rst_n) @(negedge clk);
+    reset_block(2);
+    model_reset();
     expect_read(12'h348, "RING_ERRLOG_DATA after reset");
     expect_read(12'h34C, "RING_ERRLOG_STATUS after reset");
 
@@ -1316,12 +1720,13 @@ module tb_out;
     ring_src_push(RingLogWindow, 3, 10'h2A5);
     ring_src_push(RingLogBaseline, 11, 10'h3FF);
     ring_src_push(RingLogScrub, 0, 10'h000);
+    ring_src_push(RingLogRaw, 7, 10'h155);
     log_src_push(CsLogUnc, 2, 11'h400);
     ring_log_lost = 16'hFFFF;
     pops = ring_pops;
     store_pops = log_pops;
     apb_read(12'h34C, data, err);
-    check(!err && data == 32'hFFFF_0003, $sformatf("RING_ERRLOG_STATUS reads %08x", data));
+    check(!err && data == 32'hFFFF_0004, $sformatf("RING_ERRLOG_STATUS reads %08x", data));
     check(ring_pops == pops, "RING_ERRLOG_STATUS read popped the log");
     expect_write(12'h348, 32'hFFFF_FFFF, 1'b1, "RING_ERRLOG_DATA write");
     expect_write(12'h34C, 32'hFFFF_FFFF, 1'b1, "RING_ERRLOG_STATUS write");
@@ -1333,7 +1738,7 @@ module tb_out;
     apb_read(12'h348, data, err);
     check(!err && data == 32'hA00B_03FF, $sformatf("second ring log entry %08x", data));
     apb_read(12'h34C, data, err);
-    check(!err && data == 32'hFFFF_0001, $sformatf("RING_ERRLOG_STATUS after two pops %08x", data));
+    check(!err && data == 32'hFFFF_0002, $sformatf("RING_ERRLOG_STATUS after two pops %08x", data));
     apb_read(12'h340, data, err);
     check(!err && data == 32'hA002_0400, $sformatf("store log entry beside the ring log %08x", data
           ));
@@ -1341,12 +1746,14 @@ module tb_out;
           "each log popped only by its own read");
     apb_read(12'h348, data, err);
     check(!err && data == 32'hB000_0000, $sformatf("third ring log entry %08x", data));
-    check(ring_pops == pops + 3, $sformatf("%0d pops for three entries", ring_pops - pops));
+    apb_read(12'h348, data, err);
+    check(!err && data == 32'h8007_0155, $sformatf("raw readout ring log entry %08x", data));
+    check(ring_pops == pops + 4, $sformatf("%0d pops for four entries", ring_pops - pops));
 
     // an empty log reads as zero and is not popped
     apb_read(12'h348, data, err);
     check(!err && data == 32'h0, $sformatf("empty ring log reads %08x", data));
-    check(ring_pops == pops + 3, "read of an empty ring log popped");
+    check(ring_pops == pops + 4, "read of an empty ring log popped");
     ring_log_lost = '0;
     ring_src_drive();
   endtask

@@ -16,6 +16,7 @@ WIN_LEN = 2048
 FIRST_PASS = 60
 PASS = 20
 RETRY = 120
+RAW = 100
 CLASS_INVALID = 15
 REC_EVENT = 1
 REC_OVERFLOW = 2
@@ -120,14 +121,17 @@ class Entry:
 
 
 class Checker:
-    def __init__(self, present_at):
+    def __init__(self, present_at, raw_variant):
         self.present_at = present_at  # (reset epoch, seq) -> first cycle presented
+        self.raw_variant = raw_variant  # -R keeps the readout register R
         self.errors = []
         self.counts = defaultdict(int)
         self.epoch = 0
         self.in_reset = True
         self.pulses_seen = {"RT": [], "CF": []}
         self.pulses_expected = {"RT": [], "CF": []}
+        self.upsets = []  # cycles in which tmr_err is due
+        self.tmr_seen = []
         self.reset_state()
 
     def error(self, cycle, text):
@@ -138,6 +142,8 @@ class Checker:
     def reset_state(self):
         self.now = 0
         self.busy = 0
+        self.raw = 0  # R of -R
+        self.arrivals = []  # decided arrivals on their way to the queue
         self.pending = 0
         self.seq = 0
         self.out_seq = 0
@@ -178,6 +184,10 @@ class Checker:
     # LOOKUPS
     def queued_events(self):
         return [e.event for e in self.entries if e.event is not None]
+
+    def admitted_events(self):
+        """Events in the queue and those admitted but not yet in an entry."""
+        return self.queued_events() + [a[2] for a in self.arrivals if a[1]]
 
     def oldest_unfinished(self):
         for event in self.queued_events():
@@ -287,7 +297,7 @@ class Checker:
             self.busy = target
 
     def probe(self, cycle, p):
-        for event in self.queued_events():
+        for event in self.admitted_events():
             if in_window(p, event.t):
                 shown = self.present_at.get((self.epoch, event.seq), NEVER)
                 if shown > cycle + 1:
@@ -304,7 +314,24 @@ class Checker:
         finish = (start + event.charge) & MASK32
         overshoot = sdiff(finish + RETRY, t + DEADLINE_LAG)
         deadline_ok = overshoot < 0
-        admit = deadline_ok and len(self.entries) < QUEUE_DEPTH
+        raw_ok = True
+        if self.raw_variant:
+            tail = (finish + RETRY) & MASK32
+            raw_start = tail if sdiff(tail, self.raw) >= 0 else self.raw
+            raw_end = (raw_start + RAW) & MASK32
+            raw_over = sdiff(raw_end, t + DEADLINE_LAG)
+            raw_ok = raw_over < 0
+            by_tail = raw_start == tail
+            if deadline_ok and raw_over in (-1, 0):
+                edge = "admitted" if raw_ok else "refused"
+                self.counts[f"raw_{edge}_at_edge_{'tail' if by_tail else 'r'}"] += 1
+            if deadline_ok and not raw_ok:
+                self.counts["raw_refused"] += 1
+        # An arrival still on its way to the queue has its entry already counted.
+        on_way = len(self.arrivals)
+        in_queue = len(self.entries) + (1 if on_way and (self.arrivals[-1][1] or
+                                                          not self.entries) else 0)
+        admit = deadline_ok and raw_ok and in_queue < QUEUE_DEPTH
         if not deadline_ok:
             self.counts["refused_deadline"] += 1
             if sdiff(finish + PASS, t + DEADLINE_LAG) < 0:
@@ -319,15 +346,25 @@ class Checker:
         self.probe(cycle, t)
         if admit:
             self.busy = finish
+            if self.raw_variant:
+                self.raw = raw_end
             self.pending += event.charge
             event.pileup = own_pileup
-            self.entries.append(Entry(event, cycle + 2))
-        elif self.entries:
-            self.entries[-1].run.append((seq, t, ts))
-        else:
-            entry = Entry(None, cycle + 2)
-            entry.run.append((seq, t, ts))
-            self.entries.append(entry)
+        self.arrivals.append((cycle + 2, admit, event, (seq, t, ts)))
+
+    def apply_arrivals(self, cycle):
+        """A decision reaches the queue two cycles after the arrival, ahead of that cycle's
+        record handshake."""
+        while self.arrivals and self.arrivals[0][0] <= cycle:
+            at, admit, event, run = self.arrivals.pop(0)
+            if admit:
+                self.entries.append(Entry(event, at + 1))
+            elif self.entries:
+                self.entries[-1].run.append(run)
+            else:
+                entry = Entry(None, at + 1)
+                entry.run.append(run)
+                self.entries.append(entry)
 
     # START
     def open_entry(self, cycle):
@@ -717,10 +754,15 @@ class Checker:
                     self.in_reset = False
             if self.in_reset:
                 continue
+            self.apply_arrivals(cycle)
             self.check_due(cycle, kinds)
             self.lock_before = self.dut_lock
             for fields in kinds["LK"]:
                 self.dut_lock = (fields[0], fields[1])
+            for fields in kinds["TF"]:
+                self.upsets.append(cycle + 1)
+                self.counts["copy_upsets"] += 1
+            self.tmr_seen += [cycle] * len(kinds["TE"])
             # period start and raise
             for fields in kinds["PS"]:
                 self.now = fields[0]
@@ -773,12 +815,16 @@ class Checker:
                 self.check_drained(cycle)
                 self.close_pulses(cycle)
                 self.compare_pulses(cycle)
+                if sorted(self.tmr_seen) != sorted(self.upsets):
+                    self.error(cycle, f"tmr_err in cycles {sorted(self.tmr_seen)[:8]}, expected "
+                               f"{sorted(self.upsets)[:8]}")
         if not end_seen:
             self.error(0, "log has no END line")
 
     def quiet_cycles(self, first, stop, evaluation):
         """Cycles without log lines still start events and move the start pointer."""
         for cycle in range(first, stop):
+            self.apply_arrivals(cycle)
             self.check_due(cycle, defaultdict(list))
             self.apply_cuts(cycle)
             if evaluation is not None and evaluation[0] == cycle - 1:
@@ -789,7 +835,8 @@ class Checker:
             self.expect_next(cycle)
             self.lock_history.append(self.oldest_unfinished())
             self.lock_history = self.lock_history[-(LOCK_LAG + 1):]
-            if evaluation is None and before == self.open_index and cycle - first > LOCK_LAG:
+            if (evaluation is None and before == self.open_index and cycle - first > LOCK_LAG and
+                    not self.arrivals):
                 break
         return evaluation
 
@@ -904,7 +951,7 @@ class Checker:
             self.error(cycle, f"lock {seen} expected one of {self.lock_history}")
 
     def check_drained(self, cycle):
-        if self.entries:
+        if self.entries or self.arrivals:
             self.error(cycle, f"{len(self.entries)} queue entries left at the end")
         if self.release_due:
             self.error(cycle, "releases still due at the end")
@@ -931,31 +978,43 @@ def parse(path):
     return lines, present_at
 
 
-def main():
-    build = Path(sys.argv[1])
-    log = build / "sim_log.txt"
+NEEDED_C = ("refused_by_reserve", "refused_at_reserve_edge", "admitted_at_reserve_edge",
+            "claims_beyond_pass_reserve", "offers_in_last_period", "taken_at_deadline_edge",
+            "offers_withdrawn", "retry_offers_withdrawn", "retries_cut_at_pick",
+            "passes_cut_at_hold", "passes_cut_before_hold", "copy_upsets")
+NEEDED_R = ("raw_admitted_at_edge_tail", "raw_refused_at_edge_tail", "raw_admitted_at_edge_r",
+            "raw_refused_at_edge_r", "raw_refused", "retries", "pileup", "copy_upsets")
+
+
+def check(build, tag, needed):
+    log = build / f"sim_log_{tag}.txt"
     if not log.exists():
-        print("FAIL: no simulation log")
-        sys.exit(1)
+        print(f"FAIL: no simulation log {log.name}")
+        return False
     lines, present_at = parse(log)
-    checker = Checker(present_at)
+    checker = Checker(present_at, raw_variant=(tag == "r"))
     checker.run(lines)
     summary = ", ".join(f"{k} {v}" for k, v in sorted(checker.counts.items()))
-    print(f"sched reference: {summary}")
+    print(f"sched reference -{tag.upper()}: {summary}")
     if checker.errors:
-        print(f"FAIL: {len(checker.errors)} mismatches")
-        sys.exit(1)
+        print(f"FAIL -{tag.upper()}: {len(checker.errors)} mismatches")
+        return False
     if checker.counts["records"] == 0:
-        print("FAIL: no records checked")
+        print(f"FAIL -{tag.upper()}: no records checked")
+        return False
+    for name in needed:
+        if checker.counts[name] == 0:
+            print(f"FAIL -{tag.upper()}: no case of {name}")
+            return False
+    return True
+
+
+def main():
+    build = Path(sys.argv[1])
+    passed_c = check(build, "c", NEEDED_C)
+    passed_r = check(build, "r", NEEDED_R)
+    if not (passed_c and passed_r):
         sys.exit(1)
-    for needed in ("refused_by_reserve", "refused_at_reserve_edge", "admitted_at_reserve_edge",
-                   "claims_beyond_pass_reserve", "offers_in_last_period", "taken_at_deadline_edge",
-                   "offers_withdrawn", "retry_offers_withdrawn",
-                   "retries_cut_at_pick", "passes_cut_at_hold",
-                   "passes_cut_before_hold"):
-        if checker.counts[needed] == 0:
-            print(f"FAIL: no case of {needed}")
-            sys.exit(1)
     print("PASS")
 
 

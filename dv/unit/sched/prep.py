@@ -453,6 +453,59 @@ def deadline_edge(s, base):
     return base + 10
 
 
+def copy_upsets(s, base):
+    """One copy of each sequence counter forced for a cycle, while records and arrivals flow."""
+    s.add(s.cycle(base), "ready", 100)
+    period = base + 100
+    for register in (0, 1):
+        for copy in range(3):
+            s.trigger(period)
+            s.add(s.cycle(period + 40, 7 + 11 * copy), "upset", register, copy)
+            period += 300
+    return period + 2000
+
+
+def raw_tail_edge(s, base):
+    """-R: a readout behind its own passes ends in period T + 3583, and one that would end in
+    T + 3584 is refused."""
+    s.add(s.cycle(base), "ready", 100)
+    # Arrivals in period n with B = n and R no later. X (twelve channels) has finish + RETRY =
+    # n + 400 and its readout ends in n + 500 = T + 3583. Y then starts at B = n + 280 and its
+    # readout would end in n + 780 = T + 3584, though its finish + RETRY is 100 periods inside
+    # the deadline.
+    n = base + 3400
+    s.event(n, n - 3083, offset=10)
+    s.event(n, n - 2804, offset=12)
+    return n + 2000
+
+
+def raw_behind_edge(s, base):
+    """-R: readouts queued behind R end in period T + 3583 and, refused, in T + 3584."""
+    s.add(s.cycle(base), "ready", 100)
+    # Arrivals in period n with B = n and R long past. X (twelve channels) ends its readout in
+    # n + 500 = T + 3583 behind its own finish. Y1 (one channel) has finish + RETRY = n + 460, so
+    # its readout waits for R and ends in n + 600 = T + 3583. Y2 would wait for R = n + 600 as
+    # well and end in n + 700 = T + 3584, with finish + RETRY 180 periods inside the deadline.
+    n = base + 3400
+    s.event(n, n - 3083, offset=10)
+    s.event(n, n - 2983, ch_en=0x001, offset=12)
+    s.event(n, n - 2884, ch_en=0x001, offset=14)
+    return n + 2500
+
+
+def raw_slow_formatter(s, base):
+    """-R: a record sink that stalls for long stretches under random arrivals."""
+    s.add(s.cycle(base), "ready", 80)
+    s.add(s.cycle(base), "fmt", 200, 12000)
+    period = base + 100
+    for _ in range(24):
+        s.trigger(period, ch_en=s.rng.choice([ALL, 0x001, 0x0F0]))
+        period += s.rng.randrange(20, 200)
+    s.add(s.cycle(period + 1500), "fmt", 0, 0)
+    s.add(s.cycle(period + 1500), "ready", 100)
+    return period + 5000
+
+
 def drained(s, base):
     """Every record so far has left, before the resets that discard events in flight."""
     s.add(s.cycle(base), "drain")
@@ -522,12 +575,23 @@ def main():
     for scenario in (basic, pileup, join_race, store, refusals, queue_full, stalled_output,
                      overrun, retry_positions, retry_next_event, retry_overrun,
                      retry_start_race, retry_charge, retry_backpressure, random_mix,
-                     retry_latency, deadline_rerun, deadline_passes, deadline_edge, drained,
-                     retry_reset):
+                     retry_latency, deadline_rerun, deadline_passes, deadline_edge, copy_upsets,
+                     drained, retry_reset):
         base = scenario(s, base)
     base = reset_mid_traffic(s, base)
     s.add(s.cycle(base), "end")
-    s.write(build / "stim.txt")
+    s.write(build / "stim_c.txt")
+
+    s = Stimulus(seed=11)
+    s.add(0, "period", PERIOD)
+    base = 0
+    for scenario in (raw_tail_edge, raw_behind_edge, basic, pileup, join_race, refusals,
+                     stalled_output, retry_positions, raw_slow_formatter, random_mix, copy_upsets,
+                     drained, retry_reset):
+        base = scenario(s, base)
+    base = reset_mid_traffic(s, base)
+    s.add(s.cycle(base), "end")
+    s.write(build / "stim_r.txt")
 
 
 if __name__ == "__main__":
