@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 plan, and each fault below was shown with a worked case. A second review of the plan and the
 requirements added the cases R1 to R5. The two reorder buffers and the retry were reviewed
 in the same way once designed (R6 to R8), and so were the datapath checks, the retry rules
-and the classifier (R9 to R12). The table keeps the failing case, its severity, the fix
+and the classifier (R9 to R12), and the raw readout of -R with its admission charge (R13 to
+R18). The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A covering test marked "not built" is in the test plan but
 does not run yet, and the README's known-issues list carries it. The tests are described in
 the test plan.
@@ -207,4 +208,56 @@ the test plan.
      - minor
      - The hold fails in that cycle and succeeds from the next. The specification's section
        Shared resources states it.
+     - document change
+   * - R13
+     - The raw overrun bit of a channel depended on the cycle of a ring read that the
+       specification left free within the read-ahead, about 1.25 periods on a one-in-five sink,
+       so two correct designs could set different bits for one record.
+     - serious
+     - The specification states the read-ahead bound of the whole output path and gives the
+       band in which the bit is free: 0 if the channel's last pair was offered before period
+       ``T + 3587``, 1 if the word 48 before it was accepted in or after it. A clear bit still
+       guarantees exact samples. The bit stays at the ring, where the read happens, so the
+       trailer need not wait for the output to drain.
+     - top tests ``dr5_stall_r`` and ``raw_select_r`` (trailer against the logged word times),
+       ``unit-ring`` (boundary cases)
+   * - R14
+     - Raising the raw busy-until register ``R`` to ``now + RAW * N`` for unsent records could
+       never change an admission, since an arrival is judged by period ``T + 136`` and ``N`` is
+       at most 17.
+     - minor
+     - The raise was removed. ``R`` moves at admissions and is otherwise only pulled up to
+       ``now``, which changes no decision.
+     - ``unit-sched`` (admission at ``rend = T + 3583`` and refusal at ``T + 3584``), model
+       self-check ``raw_admission_chain``
+   * - R15
+     - Keeping the scheduler's single lock on an event until its raw readout ends hides the
+       overrun of the next event's window while the readout stalls, so a late re-run result
+       of that event would leave without the overrun flag.
+     - minor
+     - The readout holds no scheduler lock. Its own overwrite is judged by period in the ring
+       and reported in the trailer, and the scheduler's lock moves on once the results are
+       final.
+     - top test ``dr5_stall_r`` (the events after the stalled record equal the model),
+       ``unit-ring``
+   * - R16
+     - After CTRL.RUN has been 0 for more than 2^31 periods (about 72 minutes), the register
+       holding the largest mark index no longer looks larger than new marks, so an event can
+       miss its pile-up flag for up to 43 minutes.
+     - minor
+     - Not fixed. The README lists it.
+     - none
+   * - R17
+     - A missing lane-3 beat in the first periods after reset leaves the ring word written
+       before reset in place, so the first window can carry pre-reset samples, counted only in
+       CNT_BUS_ERR.
+     - minor
+     - Not fixed. The README lists it.
+     - none
+   * - R18
+     - Read literally, the arming rule ``m >= 64`` disarms the trigger for 512 periods after
+       every wrap of the sample index.
+     - minor
+     - The specification says blocks are counted from reset without wrapping, as the saturating
+       block counter does.
      - document change

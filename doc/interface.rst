@@ -123,8 +123,9 @@ after ``rst_ni`` rises. We call that edge the end of reset. In the cycles betwee
 A reset discards a record that is partly sent, so the sink sees that packet end without
 ``m_axis_tlast_o``. The first cycle after the end of reset is an ordinary cycle: an ADC beat is
 accepted, and an APB access phase that starts in that cycle completes after its one wait
-state. An access phase already in progress at the end of reset also completes, one cycle
-after the end of reset at the earliest. Reset restores every register
+state. An access phase already in progress at the end of reset is taken as if it started in
+the first cycle after the end of reset, so ``pready_o`` rises in the second, and a write
+completed this way takes effect as usual. Reset restores every register
 to its reset value, discards every event in flight, and restarts sequence numbers and the
 sample index at zero. RAM contents are left in place. After reset every coefficient set is
 invalid until the scrubber's first walk has verified its stored CRC, or until a commit of that
@@ -174,7 +175,8 @@ Channel ``c`` fires in block ``m`` when all of these hold:
 
 * ``CTRL.RUN`` is 1 and bit ``c`` of ``CH_EN`` is 1.
 * ``m >= 64`` (armed). Block 64 is the first whose FIR history holds only samples written
-  since reset, and its windows start at sample 0 or later.
+  since reset, and its windows start at sample 0 or later. Blocks are counted from the end of
+  reset without wrapping, so the wrap of ``sidx`` does not disarm the trigger.
 * ``S[c][m] >= 256 * THRESH[c]`` and ``S[c][m-1] < 256 * THRESH[c]``.
 * The channel has not fired since reset, or ``m - m_last >= HOLDOFF[c]``, where ``m_last`` is
   the block of its last firing. A last firing 65,535 or more blocks back counts as none.
@@ -209,7 +211,8 @@ Ring buffers
 Every channel has a ring of 1,024 words of four samples, 4,096 samples deep. Sample ``s`` of
 a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds four 14-bit
 samples and one saturation bit (the OR of ``adc_sat_i`` over its four beats) under a (64,57)
-extended Hamming code. A word is written in the cycle after the beat of its lane 3 is accepted.
+extended Hamming code. A word is written in the second cycle after the beat of its lane 3 is
+accepted.
 
 A background scrub visits every word of every ring in address order, one visit every 32 cycles
 (a walk of 393,216 cycles plus waits), and only words written since reset. A single error it
@@ -267,12 +270,14 @@ next event's passes and is kept in a second busy-until register ``R``, which is 
    if admit: B = finish, R = rend
 
 with ``RAW = 100`` sample periods, the design's worst case for the 12,343 words of a record
-with raw windows on a sink that is always ready, passes running alongside. In every period,
-before any arrival of that period is judged, ``R`` is raised to ``now + RAW * N`` if that is
-later, where ``N`` is the number of admitted events whose record has not been sent in full
-(those in the queue and the one in the record formatter). A record waiting on a stalled sink
-thus pushes ``R`` later, and a slow sink alone refuses nothing while the deadlines hold. In
--C ``R`` does not exist.
+with raw windows on a sink that is always ready, passes running alongside. ``R`` is not raised
+for a stalled sink the way ``B`` is raised by ``W``. An arrival is judged by period
+``T + 136`` at the latest, and even 17 readouts queued from that period would end before
+``T + 1837``, so such a raise could never refuse an event. A stalled sink costs raw windows
+instead (see Raw windows (-R)). In a period without an admission ``R`` is kept no earlier
+than ``now``. This changes no decision, because ``finish + RETRY`` is always later than
+``now``, and it keeps ``R`` within the range of the modulo compares. In -C ``R`` does not
+exist.
 
 The queue has 16 entries. An admitted event takes one from arrival until its record is handed
 to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
@@ -651,15 +656,16 @@ follow, and LEN is 12,343.
    * - Trailer bits
      - Set when
    * - 11:0
-     - bit ``c``: the window of channel ``c`` was overwritten before its readout ended (raw
-       overrun)
+     - bit ``c``: raw overrun, a ring read of channel ``c``'s readout was granted in or after
+       period ``T + 3587``
    * - 27:16
      - bit ``16 + c``: a ring word of channel ``c``'s readout had a double error. The two raw
        words of that ring word are not defined, and the read is counted in CNT_RING_UNC and logged
        with READER 0
 
-The selection is taken when the record reaches the record formatter, from RAW_SEL,
-RAW_AMP_MIN and RAW_CHI2_MAX as they are in that cycle and from the record's own fields. A
+The selection is taken from RAW_SEL, RAW_AMP_MIN and RAW_CHI2_MAX as they are in the cycle
+before word 0 of the record is first valid on ``m_axis_tdata_o``, and from the record's own
+fields. A
 channel ``c`` qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
 7 are clear, AMP >= RAW_AMP_MIN (signed) and CHI2 <= RAW_CHI2_MAX (unsigned). The record is
 selected when RAW_SEL.ENABLE is 1, the number of qualifying channels is at least
@@ -669,13 +675,19 @@ selected.
 
 The readout of a selected record reads ring words ``((T - 512) / 4 + j) mod 1024`` for ``j = 0 .. 511``
 of channels 0 to 11 in order, through the ring port at the lowest priority, after the
-writer, the pass readers and the scrub. It reads ahead of the output by at most 16 ring
-words: the word that holds record words ``w`` and ``w + 1`` is read after the record reaches
-the formatter, after record word ``w - 32`` has been accepted by the sink, and before record
-word ``w`` is sent. The readout keeps its own lock on its window until it ends. Channel ``c``
-gets raw overrun when a read of its readout happens in or after period ``T + 3587``, the period
-in which the writer rewrites the window's first word, and its raw words are then not defined.
-A channel without raw overrun carries exactly the samples of its window. A sink that stalls a
+writer, the pass readers and the scrub. Its reads run ahead of the output by at most 24
+ring words: the word that holds record words ``w`` and ``w + 1`` is read after the record
+reaches the formatter, after record word ``w - 48`` has been accepted by the sink, and before
+record word ``w`` is first offered (``m_axis_tvalid_o`` high with that word). Channel ``c`` gets
+raw overrun when a read of its readout is granted in or after period ``T + 3587``, the period in
+which the writer rewrites the window's first word, and its raw words are then not defined. A
+channel without raw overrun carries exactly the samples of its window. The bound above fixes
+the bit except near that period: it is 0 if record word ``1075 + 1024 c`` (the channel's
+last pair) was offered before period ``T + 3587`` opened, and 1 if record word
+``1027 + 1024 c`` was accepted in or after it. In between it may take either value, because
+the read cycle depends on the ring port's other users. The readout does not hold the scheduler's lock (see Pile-up and
+Passes), which moves on as soon as the event's channel results are final, so an overrun of the
+next event's window is raised as usual while a readout waits. A sink that stalls a
 selected record long enough loses the later channels' windows this way, while the readout
 continues and the record keeps its length and CRC.
 
@@ -683,7 +695,8 @@ Output rules
 ~~~~~~~~~~~~
 
 ``m_axis_tvalid_o`` stays high with stable ``m_axis_tdata_o`` and ``m_axis_tlast_o`` until a
-cycle with ``m_axis_tready_i`` high. Backpressure never drops or reorders a record. While the
+cycle with ``m_axis_tready_i`` high. It may drop between two words of a record, for example
+while the raw readout waits for the ring port. Backpressure never drops or reorders a record. While the
 output is stalled the scheduler holds finished events, the passes stop when their buffers are
 full, and the admission prediction grows as described under Admission.
 
@@ -691,7 +704,9 @@ Register map
 ------------
 
 Registers are 32 bits, accessed at word addresses. Every access has one wait state (see
-``pready_o``). A read returns the register as it was in the first cycle of its access phase.
+``pready_o``). A read returns the register as it was in the first cycle of its access phase. A read of
+ERRLOG_DATA or RING_ERRLOG_DATA removes the entry it returns in the last cycle of the access
+phase, which is the cycle the log rules below call the cycle of the read.
 A write needs ``pstrb_i`` all ones and takes effect in the cycle after its access phase. Every
 access to an unmapped address, a write to a read-only register, a write with partial strobes,
 and a coefficient-store command that is not legal in the current state completes with
@@ -740,7 +755,7 @@ read as zero.
    * - 0x018
      - STATUS
      - RO
-     - 0
+     - 0x6
      - 0: ARMED. 1: QUEUE_EMPTY. 2: OUTPUT_IDLE
    * - 0x01C
      - IRQ_STATUS
@@ -944,8 +959,8 @@ reader that issued it: the window read of a pass, the baseline pre-read of a pas
 or the raw readout of -R.
 A baseline word is read by both readers of a pass and so adds two entries, and a re-run adds its
 own. The scrub adds an entry at every visit that finds the word still bad, as CNT_RING_UNC
-counts it, until the writer replaces the word. An entry is added at the end of the third cycle
-after the grant of its read and is readable from the fourth. The entries of one cycle are added in the order window, baseline, scrub, raw readout. An entry that
+counts it, until the writer replaces the word. An entry is added at the end of the fourth cycle
+after the grant of its read and is readable from the fifth. The entries of one cycle are added in the order window, baseline, scrub, raw readout. An entry that
 finds eight entries held, counted before a read of RING_ERRLOG_DATA in the same cycle, is lost
 and counted in LOST, and the entries after it in that cycle are lost too. LOST saturates at
 65,535. A read of RING_ERRLOG_DATA returns the oldest entry and removes it. A reset empties the
@@ -1023,12 +1038,13 @@ accumulators. The classifier takes event descriptors from the scheduler in seque
 passes overflow records through unchanged. For an event it takes the classifier set (set 12)
 with a test-and-hold, as a pass does with a channel set, and keeps it until the class is
 known. If the hold fails, CLASS is 15 and no inference runs. While CLASS_CTRL.ENABLE is 0 no
-hold is taken and CLASS is 15, and the value is taken when the classifier takes the event. If the set is degraded when the
-hold is taken, CLASS is 15, no inference runs and the hold is released. CLASS is also 15 if a
-read of the set during the inference returns an uncorrectable word or the set is marked
-degraded before the class is known. The inference reads words 0 to 452 of the set from the
-store once each and runs one multiply-accumulate per cycle, about 2,200 cycles per event.
-Descriptors are classified one at a time and leave in the order they arrive.
+hold is taken and CLASS is 15. ENABLE is sampled in the cycle the classifier takes the event,
+which is the first cycle the event is offered to it after the previous record has left. If the
+set is degraded when the hold is taken, CLASS is 15, no inference runs and the hold is
+released. CLASS is also 15 if a read of the set during the inference returns an uncorrectable
+word or the set is marked degraded before the class is known. The inference reads words 0 to
+452 of the set from the store once each and runs one multiply-accumulate per cycle, about 2,200
+cycles per event. Descriptors are classified one at a time and leave in the order they arrive.
 
 Features
 ~~~~~~~~

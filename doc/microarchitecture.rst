@@ -80,6 +80,12 @@ Ring
    * - ``log_valid_o``, ``log_o``, ``log_pop_i``, ``log_count_o``, ``log_lost_o``
      - The head of the ring error log, its pop from a read of RING_ERRLOG_DATA, and the counts
        shown in RING_ERRLOG_STATUS.
+   * - ``raw_req_valid_i/ready_o``, ``raw_req_t_i`` (-R)
+     - The readout of one selected record, by its ``T``, from ``lh_out``. The ring takes it
+       when the raw reader is idle.
+   * - ``raw_valid_o/ready_i``, ``raw_o``, ``raw_trailer_o`` (-R)
+     - 12,288 raw words, channels 0 to 11, ``last`` on the final one, with the trailer bits
+       valid beside it. At most 16 ring words are read ahead of the words ``lh_out`` has taken.
 
 Transform and filter
 --------------------
@@ -154,14 +160,18 @@ Scheduler and output
    * - Signal
      - Rule
    * - ``rec_valid_o/ready_i``, ``rec_hdr_o``, ``rec_ch_o``
-     - One record descriptor per trigger in sequence order. An overflow run is expanded into
-       one descriptor per refused trigger. The formatter takes a descriptor when it can
-       start the record.
+     - One record descriptor per trigger in sequence order, from flops, with one idle cycle
+       between descriptors. An overflow run is expanded into one descriptor per refused
+       trigger. The formatter takes a descriptor when it can start the record.
    * - ``seq_next_o``, ``queue_empty_o``, ``event_cycles_o``
      - Status for the register file.
    * - ``retry_o``, ``check_fail_o``
      - One pulse per re-run taken by the ring and per failed result, for CNT_RETRY and
        CNT_CHECK_FAIL.
+   * - ``tmr_err_o`` (lh_sched, lh_cstore)
+     - High in every cycle in which a voted copy of the unit differs, for CNT_TMR.
+   * - ``cls_enable_o`` (lh_out) to ``enable_i`` (lh_class)
+     - CLASS_CTRL.ENABLE.
    * - ``lh_class`` between ``lh_sched`` and ``lh_out`` (-C)
      - Takes each descriptor, fills CLASS of an event record and passes it on unchanged
        otherwise. The scheduler holds a descriptor stable until it is taken. In -R the
