@@ -51,14 +51,29 @@ Unit tests
 Top-level tests
 ---------------
 
+In every top-level test the APB master and the port checker watch each access. ``pready_o``
+must be low outside access phases and in the first cycle of one, and high in the second
+unless a CS_WDATA_HI write waits for the store. An access phase that begins in reset must not
+complete before the first cycle after the end of reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
    * - Test
      - What it shows
-   * - ``smoke``, ``registers``
-     - One event through every channel in both variants, and the register map.
+   * - ``smoke``
+     - One event through every channel in both variants.
+   * - ``registers``, ``registers_r``
+     - The register map of each variant against the specification's table: every reset value,
+       every writable bit set and cleared (reserved bits read zero), and PSLVERR with no effect
+       for writes to read-only registers, partial strobes, unmapped addresses, aliases in the
+       upper address bits and the other variant's registers. Write-only registers read zero
+       without an error, and bits 1:0 of the address are ignored. IRQ_STATUS is cleared by
+       writing ones and ``irq_o`` follows ``IRQ_STATUS & IRQ_MASK`` for bits 0, 2 and 3 (a
+       record, a load of zeros that passes its CRC and one that fails). One read is held
+       across the end of the power-on reset. The walk on the unloaded store leaves every set
+       degraded and none valid.
    * - ``physics``
      - Fast and slow pulses on baselines of -6,000, 0 and +2,000 LSB against the
        double-precision filter (DR8, DR9, R2). Onsets are 1,600 samples apart, so no other
@@ -68,6 +83,34 @@ Top-level tests
    * - ``burst_500``
      - Poisson triggers at 500 events/s with no overflow record (DR1), with backpressure and
        a long stall in -R.
+   * - ``raw_select_r``
+     - One -R event per selection rule, with RAW_SEL, RAW_AMP_MIN and RAW_CHI2_MAX written
+       between events: ENABLE 0, MIN_CH 0 with an empty mask, MIN_CH 13 and 15, MIN_CH at the
+       qualifying count and one above it, a mask holding only a disabled channel (flag 7) or
+       only one without coefficients (flag 0), AMP_MIN and CHI2_MAX on a channel's own value
+       and one step past it, AMP_MIN -1 with all twelve channels, and NO_PILEUP with and
+       without a pile-up pair. The edges are taken from the model's values for that event.
+       Every record, raw words included, must equal the model's. Flags 3 and 4 are covered by
+       the model's self-checks only.
+   * - ``dr5_slow_sink_r``
+     - Every event selected, Poisson triggers at 100 events/s and the one-in-five sink (DR5).
+       A raw record then takes 61,715 cycles (482 periods), and its last ring word must be
+       read before period ``T + 3587``, so it has to start within about 1,280 periods of the
+       latest pass finish at ``T + 1821``. At 100 events/s about 2e-5 of the events find
+       three records still ahead of them, and the generator checks the drawn onsets against
+       that worst case. No overflow record is allowed, and every record must equal the
+       model's with a zero trailer. 12 events in ``make test``, 400 in ``make accept``.
+   * - ``dr5_stall_r``
+     - The sink stalls for 4 ms (256,000 cycles) after word 5,673 of the first selected
+       record, in the middle of channel 5's window, so channels 5 to 11 are read after their
+       windows were overwritten. A second event arrives during the stall and two more after
+       it. The trailers follow the rule below, the other channels and records equal the
+       model's, and every record keeps LEN 12,343 and a valid CRC.
+   * - ``dr6_long_r``
+     - Poisson triggers at 500 events/s in -R with every event selected and an always-ready
+       sink (DR6). No overflow record is allowed, and every record must be exactly
+       predictable and equal the model's. 48 triggers (about 41 records) in ``make test``,
+       5,500 (about 5,000 records) in ``make accept``.
    * - ``burst_reload``
      - Poisson triggers at 500 events/s while channel sets are reloaded over APB in turn,
        alternating the same and new contents, and the scrub walk runs. Loads either fall
@@ -78,7 +121,17 @@ Top-level tests
      - Triggers above the capacity, with and without backpressure: overflow records and
        contiguous sequence numbers.
    * - ``ringwrap``, ``pileup``, ``saturated``
-     - The corner cases of the requirements.
+     - The corner cases of the requirements. Besides equal records, ``ringwrap`` must have an
+       event whose window spans the wrap with every channel processed, ``pileup`` a record
+       flagged pile-up, and ``saturated`` a channel flagged saturated that still has a pass.
+   * - ``cs_double_meets_scrub``
+     - A 2-bit error in a bin word of a channel set, injected from 300 to 7,300 cycles after
+       the issue of the pass that reads it, so that some injections meet the scrub write-back
+       of the word at the filter's read. Every record must equal the model's, CNT_CS_COR must
+       grow by the number of corrections in the error log, one or two for each word (the walk,
+       the filter or both), and the RAM model must hold the clean word at the end. The sweep
+       cannot show which injection met the exact cycle, and ``unit-cstore`` covers that cycle.
+       24 injections in ``make test`` and 128 in ``make accept``.
    * - ``cycles``
      - EVENT_CYCLES of a 12-channel event against the 40,000-cycle target (DR13).
    * - ``reload``, ``dr2_reload_hold``
@@ -87,7 +140,24 @@ Top-level tests
    * - ``dr4_reset_midrun``, ``dr4_arming``
      - Reset in mid-traffic with pulses inside and after the first 512 samples (DR4).
    * - ``dr12_first_cycle``, ``reset_in_flight``
-     - Accesses in the first cycle after the internal reset, and a reset with jobs in flight.
+     - An ADC beat in the cycle ``rst_ni`` rises (ignored and not counted), an ADC beat and an
+       APB access phase in the first cycle after the internal reset, with the sink ready, and
+       a reset with jobs in flight. In ``reset_in_flight`` a read of CNT_CS_UNC begins in
+       reset and must return zero after it, and in ``dr4_arming`` the first tap write begins
+       in reset and must take effect.
+   * - ``reset_raw_record_r``
+     - A reset while a record with raw windows is on the one-in-five sink. That packet must
+       end without ``m_axis_tlast_o``, and the same event after the reset must give a complete
+       record equal to the model's.
+   * - ``tmr_copies``, ``tmr_copies_r``
+     - One bit of one copy of a triple-voted value is inverted for a cycle, in up to three
+       kinds of voted value in each of ``lh_out``, ``lh_sched`` and ``lh_cstore``, during the
+       passes of two events, in both variants.
+       The copies are found in Verilator's JSON output. CNT_TMR must read 0 before and the
+       number of flips after, and the records must equal the model's.
+   * - ``class_ctrl``
+     - Three recoils under the trained classifier set with CLASS_CTRL.ENABLE 1, 0 and 1. The
+       second must carry CLASS 15 and the others the model's class.
    * - ``checks_clean``
      - Clean frames of every kind fire no check: noise only, tiny and full-scale pulses on
        baselines of -6,000 to +2,000 LSB, and a saturated channel. No record carries the
@@ -127,6 +197,26 @@ Top-level tests
    * - ``class_r``
      - In -R the classifier load is refused and every record carries CLASS 15.
 
+Raw windows
+-----------
+
+The testbench logs the cycle in which words 974 and 1,022 of every channel's raw window are
+accepted. The readout reads the ring word of record words ``w`` and ``w + 1`` after word
+``w - 48`` is accepted and before word ``w`` is first offered, so in every record with raw windows:
+
+* raw overrun bit ``c`` must be 0 if word 1,022 of channel ``c`` left before period
+  ``T + 3587`` opened, and 1 if word 974 was accepted in or after that period. In between the
+  bit is free;
+* a channel without the bit must carry exactly its samples, and one with it is not compared;
+* the uncorrectable bits must be 0, since no ring error is injected.
+
+When a record is handed over depends on when the one before it left, which bounds how long an
+event holds its queue entry. The model marks a record whose admission differs between those
+bounds. Every record of these four tests is exactly predictable at both counts, so no outcome
+hinges on that timing. In ``dr5_stall_r`` the model
+marks the first two records because of the stall, and they are compared all the same, since
+their admission is certain.
+
 Acceptance runs
 ---------------
 
@@ -148,7 +238,9 @@ Upsets
 The upset tests run on a second top-level build in which every ``*_q`` register below
 ``lh_fft`` and ``lh_of`` can be written by name through VPI, and which leaves out the design's
 own assertions, because an upset breaks the invariants they state. The register list comes
-from Verilator's JSON output, and the sizes from the simulator itself.
+from Verilator's JSON output, and the sizes from the simulator itself. The copies of every
+triple-voted value below ``lh_out``, ``lh_sched`` and ``lh_cstore`` are listed and writable
+in the same way for ``tmr_copies``.
 
 A campaign event carries pulses on all twelve channels, 450 samples after the previous one.
 Each event gets one upset: a random channel, a cycle up to 9,000 cycles after the issue of that

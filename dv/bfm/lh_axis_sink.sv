@@ -16,7 +16,8 @@ module lh_axis_sink
     SinkNone = 0,
     SinkOneInFive = 1,
     SinkRandom50 = 2,
-    SinkStall = 3
+    SinkStall = 3,
+    SinkStallAtWord = 4
   } sink_e;
 
   string case_dir;
@@ -27,6 +28,8 @@ module lh_axis_sink
   int unsigned random_state;
   longint stall_cycles;
   longint stall_start;
+  logic stall_armed;  // SinkStallAtWord: the stall has begun
+  longint stall_from;
 
   // RECORD ASSEMBLY
   int unsigned word_index;
@@ -45,6 +48,8 @@ module lh_axis_sink
         return random_state[7];
       end
       SinkStall: return !(cycle >= stall_start && cycle < stall_start + stall_cycles);
+      SinkStallAtWord:
+      return !(stall_armed && cycle >= stall_from && cycle < stall_from + stall_cycles);
       default: return 1'b1;
     endcase
   endfunction
@@ -59,6 +64,8 @@ module lh_axis_sink
     word_index = 0;
     record_len = 0;
     line = "";
+    stall_armed = 1'b0;
+    stall_from = 0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "TB_ERROR no +case given");
     fd = $fopen({case_dir, "/tb_sink.txt"}, "r");
     if (fd == 0) $fatal(1, "TB_ERROR cannot open %s/tb_sink.txt", case_dir);
@@ -99,6 +106,15 @@ module lh_axis_sink
           line = {line, $sformatf(" %08x", tdata_i)};
           word_index++;
           words_o = words_o + 1;
+
+          // stall after word stall_start of the first record with raw windows
+          if (pattern == SinkStallAtWord && !stall_armed && record_len == RecRawWords &&
+              longint'(word_index) == stall_start) begin
+            stall_armed = 1'b1;
+            stall_from  = longint'(cycle_i) + 1;
+            $display("TB_NOTE %0d sink stall of %0d cycles from cycle %0d", cycle_i, stall_cycles,
+                     stall_from);
+          end
           if (tlast_i) begin
             $fdisplay(records_fd, "%s", line.substr(1, line.len() - 1));
             $fdisplay(meta_fd, "%0d %0d %0d", first_cycle, cycle_i, word_index);

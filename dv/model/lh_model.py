@@ -35,6 +35,10 @@ EVENT_WORDS = 54
 OVERFLOW_WORDS = 7
 CLASS_NOT_VALID = 15
 ID_VALUE = 0x4C485344
+RAW = 100                  # charge of one raw readout in -R, in periods
+RAW_OVERWRITE_LAG = 3587   # period in which the writer rewrites the first word of a window
+RAW_CH_WORDS = 1024
+RAW_WORDS = EVENT_WORDS + NUM_CH * RAW_CH_WORDS + 1   # LEN of a record with raw windows
 
 # register offsets
 REG_ID = 0x000
@@ -45,6 +49,11 @@ REG_COINC = 0x010
 REG_DELAY_WIN = 0x014
 REG_IRQ_MASK = 0x020
 REG_SEQ_NEXT = 0x024
+REG_CLASS_CTRL = 0x02C
+REG_RAW_SEL = 0x030
+REG_RAW_AMP_MIN = 0x034
+REG_RAW_CHI2_MAX = 0x038
+RAW_REGS = (REG_RAW_SEL, REG_RAW_AMP_MIN, REG_RAW_CHI2_MAX)
 REG_THRESH = 0x040
 REG_HOLDOFF = 0x080
 REG_FIR_TAP = 0x100
@@ -67,6 +76,10 @@ RESET_VALUES = {
     REG_CS_ADDR: 0,
     REG_CS_WDATA_LO: 0,
     REG_CS_CRC: 0,
+    REG_CLASS_CTRL: 1,
+    REG_RAW_SEL: 0x0FFF0000,
+    REG_RAW_AMP_MIN: 0,
+    REG_RAW_CHI2_MAX: 0xFFFFFFFF,
 }
 for _c in range(NUM_CH):
     RESET_VALUES[REG_THRESH + 4 * _c] = 0x7FFFFFFF
@@ -75,7 +88,8 @@ for _k in range(FIR_TAPS):
     RESET_VALUES[REG_FIR_TAP + 4 * _k] = 0
 RW_MASKS = {REG_CTRL: 0x1, REG_CH_EN: 0xFFF, REG_COINC: 0xF0F, REG_DELAY_WIN: 0x07FF07FF,
             REG_IRQ_MASK: 0xF, REG_CS_ADDR: 0x7FF, REG_CS_WDATA_LO: 0xFFFFFFFF,
-            REG_CS_CRC: 0xFFFFFFFF}
+            REG_CS_CRC: 0xFFFFFFFF, REG_RAW_SEL: 0x0FFF0F03, REG_RAW_AMP_MIN: 0xFFFFFFFF,
+            REG_RAW_CHI2_MAX: 0xFFFFFFFF, REG_CLASS_CTRL: 0x1}
 for _c in range(NUM_CH):
     RW_MASKS[REG_THRESH + 4 * _c] = 0xFFFFFFFF
     RW_MASKS[REG_HOLDOFF + 4 * _c] = 0xFFFF
@@ -88,7 +102,10 @@ FLAG_SATURATED = 1 << 5
 FLAG_CHECK_FAIL = 1 << 3
 FLAG_RETRIED = 1 << 6
 FLAG_DISABLED = 1 << 7
+FLAG_OVERRUN = 1 << 4
+RAW_DISQUALIFY = FLAG_NO_COEF | FLAG_CHECK_FAIL | FLAG_OVERRUN | FLAG_DISABLED
 EVENT_FLAG_PILEUP = 1 << 0
+EVENT_FLAG_RAW = 1 << 1
 EVENT_FLAG_RETRY = 1 << 2
 
 
@@ -456,6 +473,9 @@ def stall_windows(sink):
     if name.startswith('stall:'):
         length, start = name[len('stall:'):].split('@')
         return [(int(start), int(start) + int(length))]
+    if name.startswith('stall_word:'):
+        # the stall starts at a word of the first raw record, so the case gives its span
+        return [tuple(int(v) for v in sink['window'])]
     return []
 
 
@@ -614,7 +634,7 @@ def decimated(seg):
 
 
 # REGISTERS AND LOADS
-APB_CYCLES = 2
+APB_CYCLES = 3          # setup, wait state and completion
 WAIT_SLACK = 4          # assumed worst wait of one CS_WDATA_HI write, in cycles
 READBACK_BOUND = 4096   # assumed worst duration of a commit read-back, in cycles
 
@@ -765,6 +785,8 @@ def apply_apb(ops, segments, store, variant, notes):
         timeline = timelines[op.segment]
         addr, data = op.addr & 0xFFC, op.data & 0xFFFFFFFF
         effective = max(op.sidx + 1, -1)
+        if addr in RAW_REGS and variant != 'r':
+            continue
         if addr in RW_MASKS and addr not in (REG_CS_ADDR, REG_CS_WDATA_LO, REG_CS_CRC):
             timeline.write(addr, effective, data)
         elif addr == REG_CS_ADDR:
@@ -973,6 +995,9 @@ class Trigger:
     run_index: int = 0
     emit_lo: int = 0
     emit_hi: int = 0
+    sent_lo: int = 0               # bounds of the period in which the record's last word leaves
+    sent_hi: int = 0
+    raw_busy: tuple = None         # bounds of R as the arrival is judged
     channels: list = None
     alternatives: list = None
     words: list = None
@@ -985,9 +1010,13 @@ def charge_of(k):
     return 0 if k == 0 else FIRST_PASS + (k - 1) * PASS
 
 
-def schedule(seg, arrivals, timeline, disturbed):
-    """Sequence numbers, admission, refusal runs and pile-up of one segment."""
+def schedule(seg, arrivals, timeline, disturbed, output=None):
+    """Sequence numbers, admission, refusal runs and pile-up of one segment. In -R, output
+    holds the bounds in periods of the time one record takes on the output, which bound when
+    the formatter takes the next record."""
     triggers = []
+    raw_lo = raw_hi = 0      # bounds of R
+    sent_lo = sent_hi = 0    # last word of the latest record, earliest and latest
     queued = []              # events that may still hold an entry, with a flag for certainty
     busy_lo = busy_hi = 0    # bounds of B over every timing the specification allows
     latest_p = None
@@ -1031,6 +1060,15 @@ def schedule(seg, arrivals, timeline, disturbed):
             and entries_lo < QUEUE_DEPTH
         admit_worst = start_hi + trig.charge + RETRY < trig.t + DEADLINE_LAG \
             and entries_hi < QUEUE_DEPTH
+
+        # raw readout charge
+        if output is not None:
+            trig.raw_busy = (raw_lo, raw_hi)
+            rend_lo = max(start_lo + trig.charge + RETRY, raw_lo) + RAW
+            rend_hi = max(start_hi + trig.charge + RETRY, raw_hi) + RAW
+            admit_best = admit_best and rend_lo < trig.t + DEADLINE_LAG
+            admit_worst = admit_worst and rend_hi < trig.t + DEADLINE_LAG
+
         if admit_best != admit_worst or start_lo != start_hi:
             note_uncertain(trig, 'admission depends on timing the specification leaves open')
         trig.admitted = admit_best
@@ -1045,6 +1083,14 @@ def schedule(seg, arrivals, timeline, disturbed):
                 busy_lo, busy_hi = start_lo + trig.charge, start_hi + trig.charge
             else:
                 busy_hi = max(busy_hi, start_hi + trig.charge)
+            if output is not None:
+                # the formatter takes a record once the one before it has left
+                trig.emit_lo = max(trig.emit_lo, sent_lo)
+                trig.emit_hi = max(trig.emit_hi, sent_hi)
+                sent_lo = trig.sent_lo = trig.emit_lo + output[0]
+                sent_hi = trig.sent_hi = trig.emit_hi + output[1]
+                raw_lo = rend_lo
+                raw_hi = max(raw_hi, rend_hi)
         else:
             # refusal run on the last entry
             prev = last_trigger
@@ -1063,6 +1109,9 @@ def schedule(seg, arrivals, timeline, disturbed):
                 note_uncertain(trig, 'refusal run follows an inexact record')
             trig.emit_lo = now
             trig.emit_hi = (anchor.emit_hi if anchor is not None else now) + EMIT_MARGIN
+            if output is not None:
+                trig.emit_hi = max(trig.emit_hi, sent_hi)
+                sent_hi = trig.sent_hi = trig.emit_hi + 1
         tag_queued(trig.t, now, trig)
         latest_p = trig.t if latest_p is None else max(latest_p, trig.t)
         if trig.admitted:
@@ -1166,12 +1215,22 @@ def build_channels(seg, trig, choice, cache):
 CLASS_LATE = 40
 
 
-def event_classes(seg, trig, store, channels):
+def event_classes(seg, trig, store, channels, timeline=None):
     """Every CLASS the record may carry: the inference holds the classifier set at some point
-    between the start of the event and its record, and a set that is not valid gives 15."""
+    between the start of the event and its record, and a set that is not valid gives 15. So
+    does CLASS_CTRL.ENABLE 0 when the classifier takes the event, somewhere in the same span."""
     lo = period_cycle(seg, trig.t + START_LAG)
     hi = period_cycle(seg, trig.emit_hi + CLASS_LATE)
     out = []
+    enables = {1}
+    if timeline is not None:
+        first, last = trig.t + START_LAG, trig.emit_hi + CLASS_LATE
+        enables = {timeline.at(REG_CLASS_CTRL, first) & 1}
+        enables |= {v & 1 for s, v in timeline.changes[REG_CLASS_CTRL][1:] if first <= s <= last}
+    if 0 in enables:
+        out.append(CLASS_NOT_VALID)
+    if 1 not in enables:
+        return out
     for state in store.timelines[CLASS_SET].possible(lo, hi):
         if state == UNKNOWN:
             trig.exact = False
@@ -1279,7 +1338,7 @@ def records_of_segment(seg, triggers, store, timeline, cut_period):
         flags = EVENT_FLAG_PILEUP if trig.pileup else 0
         base = [opt[0] for opt in options]
         trig.channels = build_channels(seg, trig, base, cache)
-        classes = event_classes(seg, trig, store, trig.channels)
+        classes = event_classes(seg, trig, store, trig.channels, timeline)
         trig.words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags, trig.channels,
                                   classes[0])
         if len(classes) > 1:
@@ -1299,7 +1358,7 @@ def records_of_segment(seg, triggers, store, timeline, cut_period):
                     combos = [combo[:c] + [o] + combo[c + 1:] for combo in combos for o in options[c]]
                 for combo in combos:
                     chans = build_channels(seg, trig, combo, cache)
-                    for k in event_classes(seg, trig, store, chans):
+                    for k in event_classes(seg, trig, store, chans, timeline):
                         words = event_record(trig.seq, trig.ts, trig.t, trig.fired, flags,
                                              chans, k)
                         if words not in trig.alternatives:
@@ -1323,6 +1382,80 @@ def records_of_segment(seg, triggers, store, timeline, cut_period):
             elif trig.emit_hi >= cut_period:
                 trig.present = 'maybe'
     return triggers
+
+
+# RAW WINDOWS (-R)
+def raw_selected(words, sel, amp_min, chi2_max):
+    """The selection of RAW_SEL, RAW_AMP_MIN and RAW_CHI2_MAX on an event record's fields."""
+    if not sel & 1 or words[0] >> 28 != 1:
+        return False
+    if (sel >> 1) & 1 and (words[0] >> 16) & EVENT_FLAG_PILEUP:
+        return False
+    qualifying = 0
+    for c in range(NUM_CH):
+        flags = words[8 + 4 * c] & 0xFF
+        if (sel >> (16 + c)) & 1 and not flags & RAW_DISQUALIFY \
+                and signed(words[5 + 4 * c], 32) >= signed(amp_min, 32) \
+                and words[6 + 4 * c] <= chi2_max:
+            qualifying += 1
+    return qualifying >= (sel >> 8) & 0xF
+
+
+def raw_words(seg, t):
+    """Channels 0 to 11 in order, two samples of the ring per word, each sign-extended."""
+    out = []
+    for c in range(NUM_CH):
+        window = window_of(seg, t, c).astype(np.int64) & 0xFFFF
+        out += [int(v) for v in window[0::2] | (window[1::2] << 16)]
+    return out
+
+
+def raw_record(words, raw, trailer=0):
+    head = list(words[:EVENT_WORDS - 1])
+    head[0] = (head[0] & 0xFFFF0000) | (EVENT_FLAG_RAW << 16) | RAW_WORDS
+    body = head + list(raw) + [trailer]
+    return body + [crc_words(body)]
+
+
+def raw_windows(seg, triggers, timeline):
+    """Appends the raw windows to selected event records. The selection is taken when the
+    record reaches the formatter, somewhere between emit_lo and emit_hi, so a write of the
+    selection registers in that span leaves the record inexact."""
+    for trig in triggers:
+        if not trig.admitted or trig.words is None:
+            continue
+        setting = [timeline.at(reg, trig.emit_lo) for reg in RAW_REGS]
+        if timeline.changed_between(list(RAW_REGS), trig.emit_lo - 1, trig.emit_hi + 1):
+            trig.exact = False
+            trig.reasons.append('raw selection registers written while the record was formed')
+        records = [trig.words] + (trig.alternatives or [])
+        if not any(raw_selected(words, *setting) for words in records):
+            continue
+        if any(window_stale(seg, trig.t, c) for c in range(NUM_CH)):
+            trig.exact = False
+            trig.reasons.append('raw window holds a word never written since reset')
+        raw = raw_words(seg, trig.t)
+        records = [raw_record(words, raw) if raw_selected(words, *setting) else words
+                   for words in records]
+        trig.words = records[0]
+        if trig.alternatives:
+            trig.alternatives = records[1:]
+
+
+def output_periods(variant, sink, timeline):
+    """Bounds in periods of the time one record takes on the output in -R, from its hand-over
+    to its last word, or None in -C. The upper bound assumes raw windows whenever a selection
+    is enabled at some point, and a sink that takes one word per cycle at the design's RAW."""
+    if variant != 'r':
+        return None
+    name = sink.get('pattern', 'none') if isinstance(sink, dict) else str(sink or 'none')
+    spacing = {'one_in_five': 5, 'random50': 4}.get(name, 1)
+    enabled = any(value & 1 and (value >> 8) & 0xF <= NUM_CH
+                  for _, value in timeline.changes[REG_RAW_SEL])
+    words = RAW_WORDS if enabled else EVENT_WORDS
+    if spacing == 1:
+        return 0, RAW if enabled else 1
+    return 0, -(-words * spacing // PERIOD_CYCLES) + 1
 
 
 # TOP
@@ -1381,12 +1514,15 @@ def model_case(case_dir):
         arrivals, _ = trigger(seg, timeline)
         disturbed = [((lo - seg.base - seg.offset0) // PERIOD_CYCLES,
                       (hi - seg.base - seg.offset0) // PERIOD_CYCLES + 1) for lo, hi in stalls]
-        triggers = schedule(seg, arrivals, timeline, disturbed)
+        triggers = schedule(seg, arrivals, timeline, disturbed,
+                            output_periods(variant, stim.get('sink', {}), timeline))
         trigger_writes(seg, timeline, arrivals, triggers, notes)
         cut_period = None if seg.cut is None else (seg.cut - seg.base - seg.offset0) // PERIOD_CYCLES
         records_of_segment(seg, triggers, store, timeline, cut_period)
         retry_counts.append(apply_check_failures(seg, triggers,
                                                  stim.get('check_failures', [])))
+        if variant == 'r':
+            raw_windows(seg, triggers, timeline)
         trigger_counts.append(len(triggers))
         for trig in triggers:
             if trig.present == 'no':

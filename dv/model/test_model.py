@@ -520,6 +520,117 @@ def reload_case_uses_one_set_per_record():
     assert order == sorted(order, key=['old', 'none', 'new'].index), kinds
 
 
+# RAW WINDOWS (-R)
+def raw_test_record(amps, chi2s, flags, pileup=False):
+    channels = [dict(amp=a, chi2=q, delay=0, baseline=0, flags=f)
+                for a, q, f in zip(amps, chi2s, flags)]
+    return lm.event_record(3, 1000, 8192, 0xFFF, 1 if pileup else 0, channels)
+
+
+def raw_sel(enable=1, no_pileup=0, min_ch=0, mask=0xFFF):
+    return enable | (no_pileup << 1) | (min_ch << 8) | (mask << 16)
+
+
+@test
+def raw_selection_rules():
+    amps = [100 * (c + 1) for c in range(12)]
+    amps[2] = -50
+    chi2s = [1000 + c for c in range(12)]
+    chi2s[9] = 0xFFFFFFF0
+    good = raw_test_record(amps, chi2s, [0] * 12)
+    every = (0x80000000, 0xFFFFFFFF)
+    sel = lm.raw_selected
+    assert not sel(good, raw_sel(enable=0), *every)
+    assert sel(good, raw_sel(min_ch=0, mask=0), 1 << 30, 0)
+    assert sel(good, raw_sel(min_ch=12), *every)
+    for above in (13, 14, 15):
+        assert not sel(good, raw_sel(min_ch=above), *every)
+    # signed AMP_MIN and unsigned CHI2_MAX, both inclusive
+    assert sel(good, raw_sel(min_ch=12), -50 & 0xFFFFFFFF, 0xFFFFFFF0)
+    assert not sel(good, raw_sel(min_ch=12), -49 & 0xFFFFFFFF, 0xFFFFFFFF)
+    assert not sel(good, raw_sel(min_ch=12), *every[:1], 0xFFFFFFEF)
+    assert sel(good, raw_sel(min_ch=1, mask=1 << 5), 600, 1005)
+    assert not sel(good, raw_sel(min_ch=1, mask=1 << 5), 601, 1005)
+    assert not sel(good, raw_sel(min_ch=1, mask=1 << 5), 600, 1004)
+    # qualifying count at its edge: AMP_MIN 700 leaves channels 6 to 11
+    assert sel(good, raw_sel(min_ch=6), 700, 0xFFFFFFFF)
+    assert not sel(good, raw_sel(min_ch=7), 700, 0xFFFFFFFF)
+    assert sel(good, raw_sel(min_ch=5, mask=0xFFF & ~(1 << 11)), 700, 0xFFFFFFFF)
+    assert not sel(good, raw_sel(min_ch=6, mask=0xFFF & ~(1 << 11)), 700, 0xFFFFFFFF)
+    # flags 0, 3, 4 and 7 disqualify a channel, the others do not
+    for bit in range(8):
+        flags = [0] * 12
+        flags[4] = 1 << bit
+        record = raw_test_record(amps, chi2s, flags)
+        assert sel(record, raw_sel(min_ch=1, mask=1 << 4), *every) == (bit not in (0, 3, 4, 7))
+    # NO_PILEUP
+    piled = raw_test_record(amps, chi2s, [0] * 12, pileup=True)
+    assert sel(piled, raw_sel(), *every) and not sel(piled, raw_sel(no_pileup=1), *every)
+    assert sel(good, raw_sel(no_pileup=1), *every)
+    assert not sel(lm.overflow_record(1, 1, 0, 0, 0), raw_sel(), *every)
+
+
+@test
+def raw_record_layout():
+    rng = np.random.default_rng(3)
+    rows = rng.integers(-8192, 8192, size=(6000, 12))
+    rows[2488, 4], rows[2489, 4] = -8192, 8191
+    seg = directed_segment(rows)
+    seg.stored = rows.astype(np.int16)
+    seg.stale_words = set()
+    t = 2488
+    base = raw_test_record([5] * 12, [9] * 12, [0] * 12)
+    words = lm.raw_record(base, lm.raw_words(seg, t))
+    assert len(words) == 12343 == lm.RAW_WORDS
+    assert words[0] == (base[0] & 0xFFFF0000) | (2 << 16) | 12343
+    assert words[1:53] == base[1:53] and words[12341] == 0
+    for c, i in ((0, 0), (4, 0), (4, 256), (11, 1023), (7, 511)):
+        word = words[53 + 1024 * c + i]
+        low, high = rows[t - 512 + 2 * i, c], rows[t - 511 + 2 * i, c]
+        assert word == (int(low) & 0xFFFF) | ((int(high) & 0xFFFF) << 16), (c, i)
+    assert words[53 + 1024 * 4 + 256] == 0x1FFFE000
+    assert words[12342] == bitwise_crc32(b''.join(w.to_bytes(4, 'little') for w in words[:-1]))
+
+
+def raw_admission_reference(times, enabled, output_periods, arrival_lag=40):
+    """Admission of -R written out for events whose records leave at known periods: a record
+    is handed over two periods after its passes are done, or once the record before it has
+    left, and leaves output_periods later. An event holds a queue entry until its hand-over.
+    Returns the admissions and R as each arrival is judged."""
+    charge = 0 if enabled == 0 else 60 + (bin(enabled).count('1') - 1) * 20
+    busy = raw = 0
+    handed, sent = [], []
+    admitted, judged = [], []
+    for t in times:
+        now = t + arrival_lag
+        judged.append(raw)
+        finish = max(busy, t + 1537) + charge
+        rend = max(finish + 120, raw) + 100
+        entries = sum(1 for h in handed if h > now)
+        ok = finish + 120 < t + 3584 and rend < t + 3584 and entries < 16
+        admitted.append(ok)
+        if ok:
+            busy, raw = finish, rend
+            handed.append(max(finish + 2, sent[-1] if sent else 0))
+            sent.append(handed[-1] + output_periods)
+    return admitted, judged
+
+
+@test
+def raw_admission_chain():
+    # 12 channels 20 periods apart: the readout charge refuses where -C alone would not
+    tl = directed_timeline()
+    seg = directed_segment(np.zeros((20000, 12), dtype=np.int64))
+    times = [1000 + 20 * n for n in range(12)] + [9000]
+    arrivals = [lm.Arrival(t + 40, 'event', t, 1, t) for t in times]
+    plain = [t.admitted for t in lm.schedule(seg, arrivals, tl, [])]
+    triggers = lm.schedule(seg, arrivals, tl, [], output=(0, lm.RAW))
+    want, _ = raw_admission_reference(times, 0xFFF, 100)
+    assert [t.admitted for t in triggers] == want
+    assert want != plain and want[-1]
+    assert all(t.exact for t in triggers)
+
+
 def main():
     passed = failed = 0
     for func in TESTS:

@@ -5,3 +5,6 @@ public_flat_rw -module "lh_fft*" -var "*_q"
 public_flat_rw -module "lh_of*" -var "*_q"
 public_flat_rw -module "lh_fifo*" -var "*_q"
 public_flat_rw -module "lh_ram_*_model" -var "*_q"
+
+// The voted-copy test inverts one bit of one copy for a cycle.
+public_flat_rw -module "lh_tmr_copy" -var "copy_q"

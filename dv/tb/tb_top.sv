@@ -104,6 +104,7 @@ module tb_top;
       .prdata_i   (prdata),
       .pready_i   (pready),
       .pslverr_i  (pslverr),
+      .irq_i      (irq),
       .done_o     (apb_done),
       .completed_o(apb_completed)
   );
@@ -118,6 +119,16 @@ module tb_top;
       .tlast_i  (tlast),
       .records_o(records),
       .words_o  (words)
+  );
+
+  lh_raw_marks u_raw_marks (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .tdata_i (tdata),
+      .tvalid_i(tvalid),
+      .tready_i(tready),
+      .tlast_i (tlast)
   );
 
   lh_port_rules u_rules (

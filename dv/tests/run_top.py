@@ -20,8 +20,10 @@ PAIR = ROOT / "dv/tests/pair_case.py"
 CLASS_CASE = ROOT / "dv/tests/class_case.py"
 KNOWN = ROOT / "dv/tests/known_issues.txt"
 UPSET = ROOT / "dv/tests/upset_case.py"
+CORNER = ROOT / "dv/tests/corner_case.py"
 UPSET_VLT = ROOT / "dv/tb/lh_upset.vlt"
 UPSET_CPP = ROOT / "dv/tb/lh_upset.cpp"
+RAW_CASE = ROOT / "dv/tests/raw_case.py"
 
 PERIOD = 128
 ARM_SAMPLE = 512
@@ -39,9 +41,11 @@ SHARD_CYCLES = 60_000_000  # acceptance shard size, about 17 minutes of simulati
 ROUGH_PERIODS = 2600  # per event, for a generator that cannot estimate its case
 SETUP_PERIODS = 6000  # configuration, loads and the drain at the end
 
-APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4}
+APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4, "IRQ": 5}
 FAULT_KINDS = {"drop": 0, "dup": 1, "bad_channel": 2}
 SINK_PATTERNS = {"none": 0, "one_in_five": 1, "random50": 2}
+RAW_OVERWRITE_LAG = 3587  # period in which the writer rewrites a window's first word
+RAW_FIRST_WORD = EVENT_LEN - 1
 
 # TEST LIST
 # events and shards are (reduced, accept) pairs. Shards run as separate simulations and are
@@ -61,15 +65,24 @@ TESTS = [
     dict(name="burst_500_bp_r", kind="burst_bp", variant="r", events=(40, 5000), rate=500,
          no_overflow=True),
     dict(name="burst_stall_r", kind="burst_stall", variant="r", events=(40, 2000), rate=500),
+    # raw windows of -R, every trailer checked against the times its words left
+    dict(name="raw_select_r", kind="raw_select", variant="r", events=(1, 1), all_exact=True,
+         raw_rules=True),
+    dict(name="dr5_slow_sink_r", kind="raw_slow_sink", variant="r", events=(12, 400),
+         shards=(1, 8), rate=100, no_overflow=True, all_exact=True, raw_rules=True),
+    dict(name="dr5_stall_r", kind="raw_stall", variant="r", events=(1, 1), raw_rules=True,
+         raw_overrun=True),
+    dict(name="dr6_long_r", kind="raw_long", variant="r", events=(48, 5500), shards=(1, 11),
+         rate=500, no_overflow=True, all_exact=True, raw_rules=True),
     dict(name="burst_reload", kind="burst_reload", events=(24, 2000), rate=500,
          no_overflow=True, all_exact=True, reloads=True),
     dict(name="burst_high", kind="burst", events=(300, 3000), rate=5000, want_overflow=True),
     dict(name="burst_high_bp", kind="burst_bp", events=(300, 3000), rate=5000,
          want_overflow=True),
     dict(name="back_to_back", kind="pair", gaps="150,200,260", events=(1, 1)),
-    dict(name="ringwrap", kind="ringwrap", events=(3, 3)),
-    dict(name="pileup", kind="pileup", events=(4, 200), shards=(2, 10)),
-    dict(name="saturated", kind="saturated", events=(1, 1)),
+    dict(name="ringwrap", kind="ringwrap", events=(3, 3), shows="ringwrap"),
+    dict(name="pileup", kind="pileup", events=(4, 200), shards=(2, 10), shows="pileup"),
+    dict(name="saturated", kind="saturated", events=(1, 1), shows="saturated"),
     dict(name="cycles", kind="physics", events=(2, 20), cycles=True),
     dict(name="reload", kind="reload", events=(1, 1)),
     dict(name="dr2_reload_hold", kind="dr2_reload_hold", events=(2, 20)),
@@ -92,6 +105,13 @@ TESTS = [
          events=(1, 1)),
     dict(name="store_unc_read", kind="upset", upset_kind="store_read", upset_build=True,
          events=(1, 1)),
+    dict(name="tmr_copies", kind="upset", upset_kind="tmr", upset_build=True, events=(2, 2)),
+    dict(name="tmr_copies_r", kind="upset", upset_kind="tmr", upset_build=True, variant="r",
+         events=(2, 2)),
+    dict(name="cs_double_meets_scrub", kind="scrub_read", corner=True, upset_build=True,
+         events=(6, 32)),
+    dict(name="class_ctrl", kind="class_ctrl", corner=True, events=(3, 3)),
+    dict(name="reset_raw_record_r", kind="raw_reset", corner=True, variant="r", events=(1, 1)),
     dict(name="class_accept", kind="class", events=(24, 10000), shards=(2, 40), classifier=True),
     dict(name="class_directed", kind="class_directed", events=(1, 1)),
     dict(name="class_r", kind="class", variant="r", events=(4, 4)),
@@ -150,7 +170,8 @@ def build(variant, build_dir, dut_dir=None, upset=False):
     sources += list((ROOT / "rtl").rglob("*.sv*")) + list((ROOT / "rtl").glob("*.f"))
     if binary.exists() and stamp.exists() and stamp.read_text() == " ".join(command) and \
             all(p.stat().st_mtime < binary.stat().st_mtime for p in sources) and \
-            (not upset or (out / "registers.txt").exists()):
+            (not upset or ((out / "registers.txt").exists()
+                           and (out / "tmr_copies.txt").exists())):
         return binary, "up to date"
     stamp.unlink(missing_ok=True)
     started = time.time()
@@ -162,8 +183,10 @@ def build(variant, build_dir, dut_dir=None, upset=False):
     if upset:
         sys.path.insert(0, str(UPSET.parent))
         import upset_case
-        error = upset_case.inventory(binary, out, dut + tb_sources(),
-                                     ["+define+LH_UPSET", "+define+LH_NO_ASSERT"])
+        defines = ["+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        if variant == "r":
+            defines.append("+define+LH_PSD_R")
+        error = upset_case.inventory(binary, out, dut + tb_sources(), defines)
         if error:
             return None, "register inventory failed: " + error
     stamp.write_text(" ".join(command))
@@ -184,13 +207,18 @@ def make_case(test, variant, case_dir, seed, events, binary=None):
     case_dir.mkdir(parents=True, exist_ok=True)
     if test.get("upset_kind"):
         command = [sys.executable, str(UPSET), str(case_dir), "--kind", test["upset_kind"],
-                   "--seed", str(seed), "--events", str(events), "--label", case_dir.name]
+                   "--seed", str(seed), "--events", str(events), "--label", case_dir.name,
+                   "--variant", variant]
         if test.get("upset_build"):
             command += ["--registers", str(Path(binary).parent / "registers.txt")]
         error = run_step(command, case_dir)
     elif test.get("own"):
         error = run_step([sys.executable, str(DIRECTED), str(case_dir), "--kind", test["kind"],
                           "--seed", str(seed), "--variant", variant], case_dir)
+    elif test.get("corner"):
+        error = run_step([sys.executable, str(CORNER), str(case_dir), "--kind", test["kind"],
+                          "--seed", str(seed), "--events", str(events), "--variant", variant],
+                         case_dir)
     else:
         if not PHYSICS.exists() or not MODEL.exists():
             return "the case generator or the model is missing (dv/model)"
@@ -198,6 +226,9 @@ def make_case(test, variant, case_dir, seed, events, binary=None):
             command = [sys.executable, str(PAIR), str(case_dir), "--gaps", test["gaps"]]
         elif test["kind"].startswith("class"):
             command = [sys.executable, str(CLASS_CASE), str(case_dir), "--kind", test["kind"],
+                       "--events", str(events)]
+        elif test["kind"].startswith("raw_"):
+            command = [sys.executable, str(RAW_CASE), str(case_dir), "--kind", test["kind"],
                        "--events", str(events)]
         else:
             command = [sys.executable, str(PHYSICS), "make-case", str(case_dir), "--kind",
@@ -262,6 +293,9 @@ def sink_setting(sink):
     if name.startswith("stall:"):
         length, start = name[len("stall:"):].split("@")
         return f"3 {int(seed) & 0x7FFFFFFF} {int(length)} {int(start)}"
+    if name.startswith("stall_word:"):
+        length, word = name[len("stall_word:"):].split("@")
+        return f"4 {int(seed) & 0x7FFFFFFF} {int(length)} {int(word)}"
     if name not in SINK_PATTERNS:
         raise ValueError(f"unknown sink pattern {name}")
     return f"{SINK_PATTERNS[name]} {int(seed) & 0x7FFFFFFF} 0 0"
@@ -580,6 +614,44 @@ def check_invariants(seen, meta, resets, variant, problems):
 
 
 # TEST-SPECIFIC CHECKS
+RING_SAMPLES = 4096
+FLAG_SATURATED = 1 << 5
+FLAG_NO_PASS = 0x91  # no coefficients, overrun or disabled
+
+
+def corner_shown(corner, seen, problems, notes):
+    """The records must show the corner case the test is named after, beyond agreeing with
+    the model: a window across the ring wrap, pile-up, or a saturated channel that was still
+    processed."""
+    events = [decode(words) for words, _ in seen if words and words[0] >> 28 == 1
+              and len(words) >= EVENT_LEN]
+    if corner == "ringwrap":
+        wrapped = [f for f in events if (f["T"] - 512) % RING_SAMPLES > RING_SAMPLES - 2048
+                   and all(not f[f"CH_FLAGS[{c}]"] & FLAG_NO_PASS for c in range(12))]
+        notes.append(f"{len(wrapped)} of {len(events)} event windows span the ring wrap")
+        if not wrapped:
+            problems.append("no event with every channel processed has a window across the wrap")
+    elif corner == "pileup":
+        flagged = [f for f in events if f["EVENT_FLAGS"] & 1]
+        notes.append(f"{len(flagged)} of {len(events)} event records flagged pile-up")
+        if not flagged:
+            problems.append("no event record carries the pile-up flag")
+    elif corner == "saturated":
+        hits = [(f["SEQ"], c) for f in events for c in range(12)
+                if f[f"CH_FLAGS[{c}]"] & FLAG_SATURATED]
+        notes.append(f"saturated channels (SEQ, channel): {hits}")
+        if not hits:
+            problems.append("no channel carries the saturated flag")
+        for f in events:
+            for c in range(12):
+                flags = f[f"CH_FLAGS[{c}]"]
+                if flags & FLAG_SATURATED and (flags & FLAG_NO_PASS or not f[f"AMP[{c}]"]):
+                    problems.append(f"SEQ {f['SEQ']} channel {c}: saturated but not processed, "
+                                    f"flags 0x{flags:02x}")
+        if all(f[f"CH_FLAGS[{c}]"] & FLAG_SATURATED for f in events for c in range(12)):
+            problems.append("every channel is flagged saturated")
+
+
 def physics_figures(model, records):
     """Amplitude and delay agreement with the double-precision optimal filter. Delays are
     scored on events whose every scored channel is above SNR 20, and counted on all events."""
@@ -620,6 +692,89 @@ def physics_figures(model, records):
             strong[0] += equal_strong
             strong[1] += 1
     return errors, strong, every, mismatches
+
+
+def raw_readout_rules(test, case_dir, stim, expected, entries, seen, problems, notes, figures):
+    """Checks the trailer of every record with raw windows against the times its words left.
+    The readout reads the ring word of record words w and w + 1 after word w - 48 is accepted
+    and before word w is first offered, so raw overrun bit c must be 0 if the channel's word 1022 left
+    before period T + 3587 opened, and 1 if its word 974 was accepted in or after that period.
+    Where the test allows overruns, the expected record takes the seen trailer bits that the
+    rule leaves open and the seen raw words of those channels, so the rest is still compared.
+    A record that the model leaves open only because of the output stall is compared too."""
+    if stim.get("resets"):
+        problems.append("the raw readout rules need a case without resets")
+        return expected
+    marks = {}
+    path = case_dir / "raw_marks.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            record, word, cycle = (int(v) for v in line.split())
+            marks.setdefault(record, {})[word] = cycle
+    offset0 = int(stim["beat_offsets"][0])
+    first = int(stim["first_beat_cycle"])
+    by_seq = {words[1]: index for index, (words, _) in enumerate(expected) if len(words) > 1}
+    expected = list(expected)
+    raw_records = overrun_channels = forced = 0
+    for index, (words, _) in enumerate(seen):
+        if len(words) != RAW_LEN or words[0] >> 28 != 1:
+            continue
+        raw_records += 1
+        label = f"record {index} (SEQ {words[1]})"
+        opens = first + PERIOD * (words[4] + RAW_OVERWRITE_LAG) + offset0
+        trailer = words[-2]
+        if trailer & 0xF000F000:
+            problems.append(f"{label}: trailer reserved bits 0x{trailer & 0xF000F000:08x}")
+        if (trailer >> 16) & 0xFFF:
+            problems.append(f"{label}: raw uncorrectable bits 0x{(trailer >> 16) & 0xFFF:03x} "
+                            "without an injected ring error")
+        allowed = 0
+        for c in range(12):
+            early = RAW_FIRST_WORD + 1024 * c + 974
+            last = RAW_FIRST_WORD + 1024 * c + 1022
+            times = marks.get(index, {})
+            if early not in times or last not in times:
+                problems.append(f"{label}: no time for words {early} and {last}")
+                continue
+            bit = (trailer >> c) & 1
+            overrun_channels += bit
+            if times[last] < opens and bit:
+                problems.append(f"{label}: channel {c} raw overrun, but word {last} left in "
+                                f"cycle {times[last]}, before period T + 3587 opened in "
+                                f"cycle {opens}")
+            elif times[early] >= opens:
+                forced += 1
+                if not bit:
+                    problems.append(f"{label}: channel {c} without raw overrun, but word "
+                                    f"{early} left in cycle {times[early]}, after period "
+                                    f"T + 3587 opened in cycle {opens}")
+            if times[last] >= opens:
+                allowed |= 1 << c
+
+        position = by_seq.get(words[1])
+        if position is None:
+            continue
+        want, unsure = expected[position]
+        reasons = set(entries[position].get("reasons", [])) if entries else set()
+        if unsure and reasons == {"output stall"} and entries \
+                and not entries[position].get("alternatives"):
+            unsure = False
+        if test.get("raw_overrun") and len(want) == RAW_LEN:
+            want = list(want)
+            bits = trailer & allowed
+            for c in range(12):
+                if bits >> c & 1:
+                    span = slice(RAW_FIRST_WORD + 1024 * c, RAW_FIRST_WORD + 1024 * (c + 1))
+                    want[span] = words[span]
+            want[-2] = (want[-2] & ~0xFFF) | bits
+            want[-1] = crc_of(want[:-1])
+        expected[position] = (want, unsure)
+    figures["raw_records"] = raw_records
+    figures["raw_overrun_channels"] = overrun_channels
+    if test.get("raw_overrun") and not forced:
+        problems.append("no channel's readout was forced past T + 3587, so the stall missed "
+                        "its purpose")
+    return expected
 
 
 # ONE SIMULATION
@@ -706,8 +861,13 @@ def run_shard(job):
         else:
             problems.append(note)
 
+    if test.get("raw_rules"):
+        expected = raw_readout_rules(test, case_dir, stim, expected, entries, seen, problems,
+                                     notes, figures)
     match_records(expected, entries, seen, meta, stim, problems, notes)
     check_invariants(seen, meta, stim.get("resets", []), variant, problems)
+    if test.get("shows"):
+        corner_shown(test["shows"], seen, problems, notes)
     unsure = sum(1 for _, u in expected if u)
     if unsure:
         notes.append(f"{unsure} of {len(expected)} records checked by invariants only")
@@ -763,6 +923,17 @@ def run_shard(job):
             more = upset_case.score(case_dir, test, [words for words, _ in seen])
         except (OSError, KeyError, TypeError, ValueError, IndexError) as exc:
             more = ([f"upset scoring not possible: {exc!r}"], [], {})
+        problems += more[0]
+        notes += more[1]
+        figures.update(more[2])
+
+    if test.get("corner"):
+        sys.path.insert(0, str(CORNER.parent))
+        import corner_case
+        try:
+            more = corner_case.score(case_dir, test, [words for words, _ in seen])
+        except (OSError, KeyError, TypeError, ValueError, IndexError) as exc:
+            more = ([f"corner case scoring not possible: {exc!r}"], [], {})
         problems += more[0]
         notes += more[1]
         figures.update(more[2])
@@ -826,8 +997,12 @@ def case_periods(test, events, seed):
     module = None
     if test.get("upset_kind"):
         module, kind = UPSET, test["upset_kind"]
+    elif test.get("corner"):
+        module = CORNER
     elif test["kind"].startswith("class"):
         module = CLASS_CASE
+    elif test["kind"].startswith("raw_"):
+        module = RAW_CASE
     elif not test.get("own") and kind != "pair":
         module = PHYSICS
     if module is not None and module.exists():

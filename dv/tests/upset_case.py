@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import json
+import re
 import subprocess
 import sys
 import zlib
@@ -16,6 +17,8 @@ import physics  # noqa: E402
 
 TOP = "tb_top.u_dut.u_top"
 UPSET_UNITS = ("u_fft", "u_of")
+TMR_UNITS = ("u_out", "u_sched", "u_cstore")
+TMR_COPY = "lh_tmr_copy"
 RAM_MODELS = ("lh_ram_1p_model", "lh_ram_2p_model")
 
 # CAMPAIGN
@@ -44,6 +47,11 @@ REG_CNT_CHECK_FAIL = 0x224
 REG_SET_DEGRADED = 0x320
 REG_ERRLOG_DATA = 0x340
 REG_ERRLOG_STATUS = 0x344
+
+# VOTED COPIES
+REG_CNT_TMR = 0x20C
+TMR_PER_UNIT = 3            # copies flipped in each of the registers, the scheduler and the store
+TMR_SPACING = 700           # cycles between two copy flips of one event
 
 FLAG_NO_COEF = 1 << 0
 FLAG_DEGRADED = 1 << 1
@@ -93,6 +101,11 @@ def inventory(binary, out_dir, sources, defines):
              if any(name.startswith(f"{TOP}.{unit}.") for unit in UPSET_UNITS)]
     if not names:
         return "no register found under the transform and the filter"
+    copies = [(name, origin) for name, origin in found if origin == TMR_COPY
+              and any(name.startswith(f"{TOP}.{unit}.") for unit in TMR_UNITS)]
+    if not copies:
+        return "no voted copy found under the registers, the scheduler and the store"
+    names += copies
 
     # sizes come from the simulator, which also proves that every name is reachable
     list_path = json_dir / "names.txt"
@@ -120,7 +133,10 @@ def inventory(binary, out_dir, sources, defines):
         lines.append(f"{name} {width} {elements} {origins[name]}")
     if missing:
         return f"{len(missing)} registers are not reachable by name, first {missing[0]}"
-    (out_dir / "registers.txt").write_text("".join(line + "\n" for line in lines))
+    (out_dir / "registers.txt").write_text("".join(line + "\n" for line in lines
+                                               if not line.endswith(" " + TMR_COPY)))
+    (out_dir / "tmr_copies.txt").write_text("".join(line + "\n" for line in lines
+                                                if line.endswith(" " + TMR_COPY)))
     return None
 
 
@@ -194,11 +210,11 @@ def tail_period(stim):
     return stim["periods"] - 8
 
 
-def base_case(seed, holdoff=physics.HOLDOFF_BLOCKS):
+def base_case(seed, holdoff=physics.HOLDOFF_BLOCKS, variant="c"):
     rng = np.random.default_rng(seed)
     layout = physics.channel_layout()
     thresholds = physics.trigger_thresholds(layout, np.random.default_rng(seed + 1000))
-    stim = physics.base_stim(seed, "c", physics.beat_offsets(rng))
+    stim = physics.base_stim(seed, variant, physics.beat_offsets(rng))
     first = physics.standard_setup(stim, layout, thresholds, holdoff=holdoff)
     return rng, layout, stim, first
 
@@ -436,6 +452,50 @@ def make_store_flips(case_dir, seed, read_word):
     write_upsets(case_dir, actions, extra=dict(words=words))
 
 
+def make_tmr(case_dir, seed, events, copies, label, variant):
+    """One bit of one voted copy inverted for a cycle, a few times in each unit that votes,
+    while the events run. CNT_TMR must count one cycle per flip and the records must not
+    change."""
+    rng, layout, stim, first = base_case(seed, variant=variant)
+    report = finish(case_dir, rng, layout, stim, campaign_events(rng, first, events))
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    entries = [e for e in event_entries(report) if e["exact"]]
+    if not entries:
+        raise ValueError("the case has no exactly predictable event to flip copies in")
+
+    # distinct kinds of voted value in each unit, so the 64 taps do not crowd out the rest
+    pick = np.random.default_rng(zlib.crc32(f"{label} copies {seed}".encode()))
+    chosen = []
+    for unit in TMR_UNITS:
+        kinds = defaultdict(list)
+        for copy in copies:
+            if copy["name"].startswith(f"{TOP}.{unit}."):
+                kinds[re.sub(r"\[\d+\]", "", copy["name"].split(".g_copy[")[0])].append(copy)
+        if not kinds:
+            raise ValueError(f"no voted copy under {unit}")
+        names = sorted(kinds)
+        for index in pick.choice(len(names), size=min(TMR_PER_UNIT, len(names)), replace=False):
+            pool = kinds[names[int(index)]]
+            chosen.append(pool[int(pick.integers(len(pool)))])
+    actions, upsets = [], []
+    per_event = -(-len(chosen) // len(entries))
+    for index, copy in enumerate(chosen):
+        entry = entries[index // per_event]
+        delay = 200 + TMR_SPACING * (index % per_event) + int(pick.integers(100))
+        element = int(pick.integers(copy["elements"])) if copy["elements"] else -1
+        bit = int(pick.integers(copy["width"]))
+        actions.append(action(ACT_FLIP, index, entry["T"], 0, 1, delay, element, bit,
+                              copy["name"]))
+        upsets.append(dict(index=index, seq=entry["seq"], name=copy["name"], element=element,
+                           bit=bit, delay=delay))
+    # the ops run in file order, so the early read goes in among the setup ops
+    early = next((i for i, op in enumerate(stim["apb"]) if op[0] > first), len(stim["apb"]))
+    stim["apb"].insert(early, [first, "R", REG_CNT_TMR, 0])
+    stim["apb"].append([tail_period(stim), "R", REG_CNT_TMR, len(actions)])
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+    write_upsets(case_dir, actions, upsets)
+
+
 # SIMULATION LOGS
 def read_passes(case_dir):
     """Per (T, channel): attempts in issue order with their results."""
@@ -633,6 +693,14 @@ def score(case_dir, test, seen):
         score_dr11(case_dir, passes, log, got, clean, problems, notes)
     elif kind in ("store", "store_read"):
         score_store(plan["extra"], log, case_dir, problems, notes)
+    elif kind == "tmr":
+        flipped = {int(v[0]) for v in log["FLIP"] if int(v[-1]) >= 0}
+        for upset in plan["upsets"]:
+            if upset["index"] not in flipped:
+                problems.append(f"voted copy {upset['name'][len(TOP) + 1:]} bit {upset['bit']} "
+                                "was never flipped")
+        notes.append(f"{len(flipped)} voted copies flipped: " + ", ".join(
+            sorted(u["name"][len(TOP) + 1:] for u in plan["upsets"])))
     return problems, notes, figures
 
 
@@ -895,7 +963,8 @@ def case_periods(kind, events, seed):
             "dr7": 200 + events * (EVENT_SPACING + 4),
             "dr11": 200 + events * 180,
             "store": 1 + 3 * STORE_WALK_WAIT + 120,
-            "store_read": 1 + 3 * STORE_WALK_WAIT + 120}[kind]
+            "store_read": 1 + 3 * STORE_WALK_WAIT + 120,
+            "tmr": 200 + events * (EVENT_SPACING + 4)}[kind]
     return first + body + 4200
 
 
@@ -908,6 +977,9 @@ MAKERS = {
     "dr11": lambda a, regs: make_dr11(a.case_dir, a.seed, a.events),
     "store": lambda a, regs: make_store_flips(a.case_dir, a.seed, False),
     "store_read": lambda a, regs: make_store_flips(a.case_dir, a.seed, True),
+    "tmr": lambda a, regs: make_tmr(a.case_dir, a.seed, a.events,
+                                    read_registers(Path(a.registers).parent / "tmr_copies.txt"),
+                                    a.label, a.variant),
 }
 
 
@@ -919,10 +991,11 @@ def main(argv):
     parser.add_argument("--events", type=int, default=1)
     parser.add_argument("--registers", default="")
     parser.add_argument("--label", default="upset")
+    parser.add_argument("--variant", default="c")
     args = parser.parse_args(argv[1:])
     Path(args.case_dir).mkdir(parents=True, exist_ok=True)
     registers = read_registers(args.registers) if args.registers else []
-    if args.kind == "campaign" and not registers:
+    if args.kind in ("campaign", "tmr") and not registers:
         print("the campaign needs the register list of an upset build", file=sys.stderr)
         return 2
     MAKERS[args.kind](args, registers)
