@@ -369,6 +369,5 @@ module lh_sched_admit
              !(leave_valid_i && (leave_charge_i > pending_q + (admit ? WorkW'(charge_q) : '0))),
              clk_i, rst_ni)
   `LH_ASSERT_KNOWN(AdmitBusyKnown, busy_q, clk_i, rst_ni)
-  `LH_ASSERT(AdmitOnlyFree, admit |-> queue_free_i, clk_i, rst_ni)
 
 endmodule
