@@ -56,8 +56,8 @@ module lh_of_check
 
   always_comb begin
     second_in = refined_i;
-    second_in.ctx.ex = refined_i.ctx.dup.ex;
-    second_in.ctx.hdr = refined_i.ctx.dup.hdr;
+    second_in.ctx.ex = ~refined_i.ctx.dup.ex;
+    second_in.ctx.hdr = ~refined_i.ctx.dup.hdr;
     second_in.ctx.sumx = refined_i.ctx.dup.sumx;
     second_in.nc = side_i.nc_dup;
   end

@@ -1,6 +1,7 @@
 // Coarse peak search over the inverse output, exact across beat exponents.
 `include "lh_assert.svh"
 
+(* keep_hierarchy *)
 module lh_of_peak
   import lh_pkg::*;
 (

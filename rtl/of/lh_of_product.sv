@@ -93,7 +93,7 @@ module lh_of_product
     if (!rst_ni) begin
       hdr_state_q <= HdrExp;
       hdr_q <= '0;
-      hdr_c_q <= '0;
+      hdr_c_q <= '1;
       hdr_rerr_q <= 1'b0;
       hdr_perr_q <= 1'b0;
     end else if (hdr_pop) begin
@@ -102,15 +102,15 @@ module lh_of_product
         hdr_q.h_exp    <= exp_word.h_exp;
         hdr_q.j_exp    <= exp_word.j_exp;
         hdr_q.norm_e   <= exp_word.norm_e;
-        hdr_c_q.h_exp  <= exp_word.h_exp;
-        hdr_c_q.j_exp  <= exp_word.j_exp;
-        hdr_c_q.norm_e <= exp_word.norm_e;
+        hdr_c_q.h_exp  <= ~exp_word.h_exp;
+        hdr_c_q.j_exp  <= ~exp_word.j_exp;
+        hdr_c_q.norm_e <= ~exp_word.norm_e;
         hdr_rerr_q     <= coef_rerr_i;
         hdr_perr_q     <= coef_perr_i;
       end else begin
         hdr_state_q    <= HdrReady;
         hdr_q.norm_m   <= coef_i[NormW-1:0];
-        hdr_c_q.norm_m <= coef_i[NormW-1:0];
+        hdr_c_q.norm_m <= ~coef_i[NormW-1:0];
         hdr_rerr_q     <= hdr_rerr_q | coef_rerr_i;
         hdr_perr_q     <= hdr_perr_q | coef_perr_i;
       end
@@ -167,7 +167,7 @@ module lh_of_product
         ctx_q[wr_buf_q].hdr <= hdr_q;
         ctx_q[wr_buf_q].rerr <= hdr_rerr_q;
         ctx_q[wr_buf_q].fail <= hdr_perr_q;
-        ctx_q[wr_buf_q].dup.ex <= xbin_i.exp;
+        ctx_q[wr_buf_q].dup.ex <= ~xbin_i.exp;
         ctx_q[wr_buf_q].dup.hdr <= hdr_c_q;
       end else if (accept) begin
         ctx_q[wr_buf_q].rerr <= ctx_q[wr_buf_q].rerr | coef_rerr_i;
@@ -185,8 +185,8 @@ module lh_of_product
       if (v4_q && product_mismatch) ctx_q[product_buffer].fail <= 1'b1;
       if (out_pop && out_perr) ctx_q[out_buffer].fail <= 1'b1;
 
-      if (v5_q && last5_c_q) begin
-        ctx_q[buf5_c_q].dup.sumx <= acc_c_q + SumxW'(weighted_c_q);
+      if (v5_q && !last5_c_q) begin
+        ctx_q[!buf5_c_q].dup.sumx <= acc_c_q + SumxW'(weighted_c_q);
         acc_c_q <= '0;
       end else if (v5_q) begin
         acc_c_q <= acc_c_q + SumxW'(weighted_c_q);
@@ -255,10 +255,10 @@ module lh_of_product
     hc_re_q <= first_q ? '1 : ~coef.h_re;
     hc_im_q <= first_q ? '1 : ~coef.h_im;
     inv_jc1_q <= first_q ? '1 : ~coef.inv_j;
-    mc1_q.last <= xbin_i.last;
-    mc1_q.bin <= xbin_i.bin;
-    mc1_q.buffer <= wr_buf_q;
-    mc1_q.twice <= (xbin_i.bin != '0) && (xbin_i.bin != BinW'(FftN));
+    mc1_q.last <= !xbin_i.last;
+    mc1_q.bin <= ~xbin_i.bin;
+    mc1_q.buffer <= !wr_buf_q;
+    mc1_q.twice <= (xbin_i.bin == '0) || (xbin_i.bin == BinW'(FftN));
   end
 
   // STAGE 2 PRODUCTS
@@ -336,6 +336,9 @@ module lh_of_product
   logic [SplitW+InvJW-1:0] term_c_lo_q, term_c_hi_q;
   meta_t   m4_q;
   meta_c_t mc4_q;
+  meta_c_t mc4;
+
+  assign mc4 = ~mc4_q;
 
   always_ff @(posedge clk_i) begin
     if (v3_q) begin
@@ -393,7 +396,7 @@ module lh_of_product
 
   logic signed [CmpW-1:0] product_diff_re, product_diff_im;
 
-  assign product_buffer = mc4_q.buffer;
+  assign product_buffer = mc4.buffer;
   assign product_diff_re = CmpW'(yc_re_q) - (CmpW'(yp_re_q) <<< (YpShift - YcShift));
   assign product_diff_im = CmpW'(yc_im_q) - (CmpW'(yp_im_q) <<< (YpShift - YcShift));
   assign product_mismatch = (product_diff_re > ProductSlack) || (product_diff_re < -ProductSlack) ||
@@ -401,9 +404,9 @@ module lh_of_product
 
   // CHECK COPY
   // Bin 1024 is kept at address 0, which bin 0 never needs because its Yc is zero.
-  assign cb_we_o = v4_q && (mc4_q.bin != '0);
-  assign cb_buf_o = mc4_q.buffer;
-  assign cb_addr_o = mc4_q.bin[BufAddrW-1:0];
+  assign cb_we_o = v4_q && (mc4.bin != '0);
+  assign cb_buf_o = mc4.buffer;
+  assign cb_addr_o = mc4.bin[BufAddrW-1:0];
   assign cb_wdata_o.re = yc_re_q;
   assign cb_wdata_o.im = yc_im_q;
   assign cb_wdata_o.par_re = ^yc_re_q;
@@ -421,9 +424,9 @@ module lh_of_product
       weighted_q <= m4_q.twice ? {term, 1'b0} : {1'b0, term};
       last5_q <= m4_q.last;
       buf5_q <= m4_q.buffer;
-      weighted_c_q <= mc4_q.twice ? {term_c, 1'b0} : {1'b0, term_c};
-      last5_c_q <= mc4_q.last;
-      buf5_c_q <= mc4_q.buffer;
+      weighted_c_q <= mc4.twice ? {term_c, 1'b0} : {1'b0, term_c};
+      last5_c_q <= !mc4.last;  // stored inverted
+      buf5_c_q <= !mc4.buffer;  // stored inverted
     end
   end
 

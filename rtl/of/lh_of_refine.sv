@@ -186,7 +186,7 @@ module lh_of_refine
       dup_cos_fold1_q[j] <= cos_fold(dup_phase_q[j]);
       dup_sin_fold1_q[j] <= cos_fold(dup_phase_q[j] - PhaseW'(CosQuarter));
     end
-    dup_twice1_q <= (bin_q != BinW'(FftN));
+    dup_twice1_q <= (bin_q == BinW'(FftN));
   end
 
   // STAGE 2 TABLE LOOKUP
@@ -257,8 +257,8 @@ module lh_of_refine
       cos2_q[j] <= TrigW'(cos_folded(cos_fold1_q[j])) <<< twice1_q;
       sin2_q[j] <= TrigW'(cos_folded(sin_fold1_q[j])) <<< twice1_q;
     end
-    dup_cos2_q <= DupWTrigW'(dup_cos_sum) <<< dup_twice1_q;
-    dup_sin2_q <= DupWTrigW'(dup_sin_sum) <<< dup_twice1_q;
+    dup_cos2_q <= DupWTrigW'(dup_cos_sum) <<< !dup_twice1_q;
+    dup_sin2_q <= DupWTrigW'(dup_sin_sum) <<< !dup_twice1_q;
   end
 
   // STAGE 3 PARTIAL PRODUCTS
