@@ -22,8 +22,10 @@ room for it and for every read already granted. A word returned with ``cs_rerr_i
 operand registers. The pipeline path forms ``Yp`` and ``SUMX``. The check path registers ``X``
 and the coefficient word a second time and forms ``Yc`` and a second ``SUMX``. Its operand
 registers hold the inverted values, because synthesis merges plain registers that load the same
-data, and the two paths would then share every register up to the products. The header words
-are also held twice. The ``ybin`` output passes a six-entry buffer, and a bin is accepted only
+data, and the two paths would then share every register up to the products. The header words,
+the frame's second ``E_X`` and header copy, and the check path's bin, buffer and frame-end flags
+are held twice in the same way, inverted. The second peak search is a kept hierarchy of its own,
+because its input stages would otherwise merge with the first. The ``ybin`` output passes a six-entry buffer, and a bin is accepted only
 when that buffer has room for every bin already in the pipeline, so ``xbin_ready_o`` does not
 depend on ``ybin_ready_i`` in the same cycle.
 
