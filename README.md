@@ -17,12 +17,13 @@ AXI4-Stream port. Configuration and coefficient loads use APB4. The whole block 
               │ ▲ results, check verdicts ◄──────────────┘         ▲
               ▼                                                     │
            lh_class (-C) ──► lh_out ──► AXI4-Stream records         │
-                               APB4 ── registers, loads, error logs ┘
+                               ▲ APB4 ── registers, loads, error logs ┘
+              lh_ring ─────────┘ raw windows of selected records (-R)
 ```
 
 Two variants are built from one top: `lh_psd_c` (Linhares-PSD-C, with the classifier) and
-`lh_psd_r` (Linhares-PSD-R, without it). The raw windows that -R is meant to append to selected
-records are not built yet.
+`lh_psd_r` (Linhares-PSD-R, without it). -R appends the raw 2,048-sample windows of all twelve
+channels to the records that pass a programmable selection on the filter results.
 
 ## Features
 
@@ -48,9 +49,16 @@ records are not built yet.
   each set's CRC-32, an error log read over APB, per-set test-and-hold, and the APB load
   protocol with CRC-32 read-back.
 - In -C, a 48-32-16-4 INT8 classifier with affine and logarithmic feature codes, one
-  multiply-accumulate per cycle and its weights held in the store for the whole inference.
-- Triple-voted configuration registers and set state, kept as three copies through
-  synthesis, and event and overflow records with CRC-32.
+  multiply-accumulate per cycle and its weights held in the store for the whole inference,
+  enabled by CLASS_CTRL.
+- In -R, a selection on the channel results (RAW_SEL, RAW_AMP_MIN, RAW_CHI2_MAX) and records
+  of 12,343 words that carry the raw windows, read from the ring at the lowest port priority
+  behind the next event's passes, with a trailer of per-channel raw overrun and
+  uncorrectable bits. Admission charges every event its readout in a second busy-until
+  register.
+- Triple-voted configuration registers, scheduler state and set state, kept as three copies
+  through synthesis and counted in CNT_TMR, and event and overflow records with CRC-32.
+- APB4 with one wait state, so the read data and every write decode come from flops.
 - A C register header in `sw/lh_psd_regs.h`.
 
 ## Layout
@@ -73,7 +81,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | `make test` | unit testbenches, model self-checks and top-level tests at reduced counts |
 | `make elab` | Yosys reads both variants and checks for latches, loops, undriven and multiply driven nets |
 | `make accept` | top-level acceptance tests at full counts |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
+| `make mutants` | the 32 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
 | `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step and a size table per unit, then a global placement, `repair_design` and timing with wires estimated from the placement |
 
 `make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab` and
@@ -86,34 +94,38 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Amplitude error against the double-precision filter, SNR above 20 | 0.3% rms | 0.0029% rms over 46,904 channels of 4,000 events, 0.0027% over 800 further events | `make accept` (`physics`, 4,800 of 10,000 events) |
 | Delays equal to the floating-point argmax | 99% of events | 4,769 of 4,800 events (99.35%) with three refinement candidates, 4,771 (99.40%) with five (the two events that differ were rerun) | `make accept` (`physics`, 4,800 of 10,000 events) |
 | The same, reduced count | as above | 12 of 12 events, amplitude error 0.0033% rms | `make test` (`physics`) |
-| Cycles per 12-channel event, first window read to last result | 40,000 | 33,835 | `make test` (`cycles`) |
+| Cycles per 12-channel event, first window read to last result | 40,000 | 33,892 | `make test` (`cycles`) |
 | Overflow records at Poisson 500 events/s | none | none in 57 triggers (-C) and 53 (-R) | `make test` (`burst_500`, `burst_500_r`) |
+| Overflow records at Poisson 500 events/s in -R with every event selected (DR6) | none | none in 41 records, all with raw windows and every one equal to the model; none in 415 records of one 459-trigger shard | `make test` (`dr6_long_r`); one shard of `make accept` |
+| -R on a one-in-five sink at 100 events/s with every event selected (DR5) | no refusal while deadlines hold | no overflow record in 12 records, nor in 49 records of one shard, every record equal to the model | `make test` (`dr5_slow_sink_r`); one shard of `make accept` |
+| A 4 ms sink stall in a raw readout (DR5) | overwritten windows flagged, the rest exact | channels 5 to 11 flagged in the trailer, channels 0 to 4 exact, LEN and CRC intact, and the three later records equal to the model | `make test` (`dr5_stall_r`) |
+| Raw readout of 12,288 words with a pass reading the same channel, ready sink | 12,745 cycles (the readout charge less the record's other words) | 12,422 cycles | `make unit-ring` |
 | Records while other channels' sets are reloaded during a 500 events/s burst | all equal to the model | 24 events and 17 loads; 400 events and 240 loads | `make test` (`burst_reload`); one 400-event shard of `make accept` |
-| Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass 7,303 cycles, each further pass 2,421 cycles, bit-exact under filter holds of up to 9,062 cycles | `make unit-fft` |
+| Pass rhythm of the shared FFT | within the admission charges (60 and 20 sample periods) | first pass 7,314 cycles, each further pass 2,425 cycles, bit-exact under filter holds of up to 9,061 cycles | `make unit-fft` |
 | CLASS against the bit-accurate model and the floating-point network | every event, and 98% of events | 110 of 110 records and 110 of 110 records in 100 events, and 26 of 26 in the 24 events of `make test` | `make test` (`class_accept`) |
 | Clean passes without a check failure | every pass | no retry and zero CNT_RETRY and CNT_CHECK_FAIL over noise, tiny and full-scale pulses on baselines of -6,000 to +2,000 LSB and a saturated channel | `make test` (`checks_clean`) |
 | Worst clean frame against the energy and forward linear tolerances | below 1 | 0.060 (forward energy), 0.025 (inverse energy), 0.279 (forward linear) | `make unit-energy` |
 | Amplitude-moving single upsets caught and re-run | 99% | 77 of 89 (86.5%) in 2,000 upsets with every check built; 101 of 119 (84.9%) before the forward linear check | `make accept` (`upset_campaign`) |
-| Deliberate test bugs caught | all, at most two waived as equivalent | 30 of 30, none waived | `make mutants` |
-| Synthesized size with SRAM macros | none | -C: 650,337 cells, 40,223 flops, 16.8 mm2. -R: 643,393 cells, 38,733 flops, 16.6 mm2 | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C: -11.301 ns (9,770 failing endpoints). -R: -12.378 ns | `make synth` |
+| Deliberate test bugs caught | all, at most two waived as equivalent | 32 of 32 (30 drawn at first, 2 later for lh_class), none waived | `make mutants` |
+| Synthesized size with SRAM macros | none | -C: 886,214 cells, 50,264 flops, 19.6 mm2. -R: 897,555 cells, 48,901 flops, 19.6 mm2 | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C: -8.103 ns (2,554 failing endpoints). -R: -5.772 ns (3,295). Before this round of RTL fixes -10.189 ns and -10.787 ns | `make synth` |
 
 The size of each unit in -C, from `make synth` (totals include the 40 SRAM macros):
 
 | Unit | Cells | Flops | Macros | mm2 |
 |---|---|---|---|---|
-| lh_front | 20,869 | 2,583 | 1 | 0.465 |
-| lh_ring | 14,497 | 2,544 | 12 | 3.451 |
-| lh_sched | 78,920 | 7,268 | 0 | 1.033 |
-| lh_fft | 261,713 | 11,483 | 18 | 4.942 |
-| lh_of | 208,542 | 6,314 | 2 | 2.598 |
-| lh_cstore | 9,238 | 1,281 | 7 | 3.368 |
-| lh_class | 10,568 | 1,490 | 0 | 0.182 |
-| lh_out | 45,986 | 7,258 | 0 | 0.734 |
+| lh_front | 20,925 | 2,639 | 1 | 0.467 |
+| lh_ring | 16,736 | 3,046 | 12 | 3.494 |
+| lh_sched | 88,695 | 8,740 | 0 | 1.215 |
+| lh_fft | 353,239 | 15,732 | 18 | 6.076 |
+| lh_of | 333,023 | 8,358 | 2 | 3.920 |
+| lh_cstore | 9,552 | 1,281 | 7 | 3.372 |
+| lh_class | 14,900 | 2,915 | 0 | 0.296 |
+| lh_out | 49,140 | 7,551 | 0 | 0.767 |
 
-The synthesis figures were measured before the five-candidate refinement, the forward linear
-check, the ring error log and the read-deadline rule were added, and the placement and timing
-steps ran on that netlist.
+The synthesis figures were measured on the revision before the filter's check copies were
+stored inverted to survive synthesis, a change that adds about 500 flops to lh_of.
+
 ### Delay misses
 
 The physics acceptance ran 4,800 events at the top level (`make accept`, `physics`, seeds 777000
@@ -165,8 +177,6 @@ top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
 
 ## Known issues
 
-- The -R raw-window selection, payload and trailer are not built, and the lock is not kept
-  for a readout. -R records carry no raw windows, and DR5 and DR6 have no test.
 - The upset campaign misses its 99% target after two attempts: 77 of 89 amplitude-moving
   upsets (86.5%) were caught at 2,000 upsets, and `upset_campaign` is listed in
   `dv/tests/known_issues.txt`. Six single upsets (a tag bit of the first butterfly, the inverse
@@ -185,29 +195,47 @@ top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
 - If a begin of a channel set arrives while a pass of that channel waits for its re-run and
   the re-run reads an uncorrectable word, the channel carries "no coefficients" without
   "degraded", because the store does not mark a loading set degraded.
-- CNT_TMR counts the register file's voted copies only, not those of the store and the
-  scheduler.
-- `make synth` misses 64 MHz. Timed on a global placement with estimated wires after
-  `repair_design`, the worst -C path (-11.3 ns) is the combinational APB read from `paddr_i`
-  to `prdata_o` in lh_out, followed by the APB write decode into the voted registers (-9.4 ns),
-  the scheduler's admission-to-queue logic (-7.2 ns), the inverse split's use of the
-  synchronized reset as data (-7.6 ns), the ring macros' input wires (-7.2 ns), the
-  classifier's features from the queue head (-6.1 ns), the store's write buffer from
-  `paddr_i` (-5.5 ns), the FIR multiplier after its history macro (-3.3 ns) and the filter's
-  refinement products (-1.0 ns). In -R the fanout check fails on one net that `repair_design`
-  left unbuffered (the classifier grant inside the store, 28 loads), so `make synth` exits
-  non-zero there.
-  None of these paths has been fixed in the RTL yet, and `repair_timing`, hold, the fast corner
-  and `make pnr` were not run.
+- Synthesis merges plain registers that load the same data, which would leave a check
+  comparing one register with itself. In the `make synth` netlists of both variants the
+  product, refinement and ring copies stayed apart, and seven groups in lh_of were merged: the
+  header copies, the frame's second `E_X` and header, the check path's flags, the refinement's
+  bin weight copy and the input stages of the second peak search. Those copies are now stored
+  inverted, and each peak search is kept as its own hierarchy. A synthesis of lh_of alone keeps
+  every pair, but the full netlists have not been checked again, and no script checks the
+  pairs after `make synth`.
+- After CTRL.RUN has been 0 for more than 2^31 periods (about 72 minutes), the register with the
+  largest pulse-mark index no longer compares as larger than new marks, so an event can miss
+  its pile-up flag for up to 43 minutes. A missing lane-3 beat in the first periods after reset
+  leaves a ring word written before reset in place, and the first window can carry it, counted
+  only in CNT_BUS_ERR.
+- Not tested at the top level: IRQ_STATUS bit 1 and a clear that meets a new cause, the reset
+  values of CNT_CS_COR and the error-log registers (the scrub walk changes them within a few
+  cycles), and raw selection of channels with flags 3 and 4, which the model self-check
+  covers. In `cs_double_meets_scrub` no run can be shown to meet the write-back in the same
+  cycle, and `unit-cstore` covers that case.
+- `make synth` misses 64 MHz after one round of RTL fixes (registered APB read and write
+  decode with one wait state, a registered admission decision and record output in the
+  scheduler, registered macro inputs in the ring, the FIR and transform macro outputs
+  registered, no reset used as data in the transform, split refinement products, the
+  classifier's own descriptor copy). Timed on a global placement with estimated wires after
+  `repair_design`, the worst paths are, per unit in -C: lh_cstore -8.103 ns (the synchronized
+  reset and the arbiter's wait register through the port select to the macros' write enable,
+  address and data), lh_sched -6.012 ns (the one-hot head select into the registered record
+  output), lh_out -4.858 ns (the formatter's word counter into the CRC), lh_class -2.664 ns
+  (the core state into the feature register), lh_front -0.700 ns, lh_of -0.586 ns and lh_fft
+  -0.207 ns. In -R lh_out sets the worst path (-5.772 ns), followed by lh_sched (-3.467 ns),
+  lh_cstore (-2.192 ns) and lh_of (-1.222 ns). In -C the fanout check fails on one lh_out net
+  (a NAND3 with 24 loads) that `repair_design` left, so `make synth` exits non-zero for -C.
+  `repair_timing`, hold, the fast corner and `make pnr` were not run.
 - `make accept` has not been run in full. Of its 10,000 physics events 4,800 were run (with
   three refinement candidates), the classifier was checked on 110 records at the top level,
-  and only the upset campaign ran at its full count.
+  one shard each of `dr6_long_r` and `dr5_slow_sink_r` was run, and only the upset campaign
+  ran at its full count.
 - Physics events are 1,600 samples apart, and the tail of a large slow pulse reaches the next
   window. Design and reference see the same window.
 - The model's record timing leaves out the classifier's inference of about 2,224 cycles. No
   current test has pile-up marks or resets near a classified record.
 - Coverage, formal proofs, the gate-level netlist test and `make pnr` are not set up, although
-  every unit now runs at the top level. lh_class has no rows in the mutant table, whose lines
-  were drawn before it existed.
+  every unit now runs at the top level.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
