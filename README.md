@@ -96,7 +96,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | The same, reduced count | as above | 12 of 12 events, amplitude error 0.0033% rms | `make test` (`physics`) |
 | Cycles per 12-channel event, first window read to last result | 40,000 | 33,892 | `make test` (`cycles`) |
 | Overflow records at Poisson 500 events/s | none | none in 57 triggers (-C) and 53 (-R) | `make test` (`burst_500`, `burst_500_r`) |
-| Overflow records at Poisson 500 events/s in -R with every event selected (DR6) | none | none in 41 records, all with raw windows and every one equal to the model; none in 415 records of one 459-trigger shard | `make test` (`dr6_long_r`); one shard of `make accept` |
+| Overflow records at Poisson 500 events/s in -R with every event selected (DR6) | none | none in 4,996 records, all with raw windows and every one equal to the model, and none in the 41 records of the reduced run | `make accept` (`dr6_long_r`, 12 shards); `make test` (`dr6_long_r`) |
 | -R on a one-in-five sink at 100 events/s with every event selected (DR5) | no refusal while deadlines hold | no overflow record in 12 records, nor in 49 records of one shard, every record equal to the model | `make test` (`dr5_slow_sink_r`); one shard of `make accept` |
 | A 4 ms sink stall in a raw readout (DR5) | overwritten windows flagged, the rest exact | channels 5 to 11 flagged in the trailer, channels 0 to 4 exact, LEN and CRC intact, and the three later records equal to the model | `make test` (`dr5_stall_r`) |
 | Raw readout of 12,288 words with a pass reading the same channel, ready sink | 12,745 cycles (the readout charge less the record's other words) | 12,422 cycles | `make unit-ring` |
@@ -229,8 +229,8 @@ top-level runs of the 500-event cases of seeds 777003 and 777006 showed.
   `repair_timing`, hold, the fast corner and `make pnr` were not run.
 - `make accept` has not been run in full. Of its 10,000 physics events 4,800 were run (with
   three refinement candidates), the classifier was checked on 110 records at the top level,
-  one shard each of `dr6_long_r` and `dr5_slow_sink_r` was run, and only the upset campaign
-  ran at its full count.
+  one shard of `dr5_slow_sink_r` was run, and only `dr6_long_r` and the upset campaign ran at
+  their full counts.
 - Physics events are 1,600 samples apart, and the tail of a large slow pulse reaches the next
   window. Design and reference see the same window.
 - The model's record timing leaves out the classifier's inference of about 2,224 cycles. No
