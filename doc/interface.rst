@@ -634,7 +634,8 @@ Unused bits are zero. ``CH_FLAGS`` bits:
    * - 0
      - no coefficients
      - the set was not valid at the pass's issue, so no pass ran, or the pass read an
-       uncorrectable coefficient word
+       uncorrectable coefficient word. A set not valid at issue gives flag 0 alone, whether it
+       is degraded or not (SET_DEGRADED tells the two apart)
    * - 1
      - degraded
      - the set was degraded (uncorrectable word or CRC mismatch) when held or during the pass
@@ -1259,7 +1260,7 @@ Errors
    * - store 1- or 2-bit error
      - corrected, written back, logged
      - CNT_CS_COR
-   * - store 3-bit error or set CRC mismatch
+   * - store 3-bit error or set CRC mismatch in a valid set
      - set degraded until reloaded, logged
      - channel flag degraded
    * - store 3-bit error in a commit read-back
