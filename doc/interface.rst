@@ -967,7 +967,9 @@ read as zero.
      - CS_STATUS
      - RO
      - 0
-     - 0: BEGIN_PENDING. 1: COMMIT_BUSY. 2: COMMIT_FAIL. 3: LOAD_READY. 7:4: loading set
+     - 0: BEGIN_PENDING. 1: COMMIT_BUSY. 2: COMMIT_FAIL, the outcome of the last commit,
+       cleared by a begin. 3: LOAD_READY, 1 while a set is loading and both BEGIN_PENDING and
+       COMMIT_BUSY are 0. 7:4: loading set
    * - 0x318
      - SET_VALID
      - RO
@@ -1092,8 +1094,10 @@ A load replaces one set while the others keep working.
    one word and increments CS_ADDR.
 #. Write CS_CRC with the expected CRC, then CS_CMD with OP 2 (commit). The store writes the CRC
    word, reads the set back through the decoder, and sets the set valid if the CRC of what it
-   read equals CS_CRC. COMMIT_BUSY is 1 during the read-back. The loading bit clears at the
-   end, and COMMIT_FAIL tells the outcome. IRQ_STATUS bit 2 or 3 is set.
+   read equals CS_CRC as it was at the commit command, the value written into the CRC word. A
+   later write of CS_CRC does not change the outcome. COMMIT_BUSY is 1 during the read-back.
+   The loading bit clears at the end, and COMMIT_FAIL tells the outcome. IRQ_STATUS bit 2 or 3
+   is set.
 
 These accesses complete with PSLVERR and change nothing:
 
