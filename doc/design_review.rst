@@ -58,13 +58,15 @@ the test plan.
      - serious
      - Backpressure refuses nothing by itself because the prediction grows with the stall. The
        lock is kept until the raw readout ends, and a trailer word reports raw overruns.
-     - not built (-R payload)
+     - top tests ``dr5_slow_sink_r`` (one-in-five sink at 100 events/s, no overflow record)
+       and ``dr5_stall_r`` (4 ms stall in a raw readout, overwritten channels flagged in the
+       trailer)
    * - DR6
      - Charging each -R readout to the queue tail refuses about 1.2e-3 of events at 500/s.
      - serious
      - Only transform time is charged to the tail. Each event's own readout is checked
        against its deadline.
-     - not built (-R payload)
+     - top test ``dr6_long_r`` (500 events/s with every event selected, no overflow record)
    * - DR7
      - An upset orthogonal to the signal in Y moves the amplitude by 0.2 to 0.4% but the
        energy by only 1e-5, so energy checks miss 10 to 20% of such upsets.

@@ -303,8 +303,6 @@ in full.
   itself would save its 51 CPU-hours.
 - Physics events are 1,600 samples apart, and the tail of a large slow pulse reaches the next
   window. Design and reference see the same window.
-- `make coverage` measures the unit testbenches only. The top-level tests are not in it, so
-  the -R raw readout path of the ring is not measured.
 - The bounded proofs reach depth 13 (event queue) and 20 (pass ids), so a full queue is
   covered by simulation only. A fault that moves the watchdog's expiry cycle needs more than
   8,192 cycles from reset, and its proof ends undecided rather than failing.
