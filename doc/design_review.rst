@@ -10,9 +10,7 @@ R18), and the datapath watchdog, the classifier's bound, the checked coefficient
 rewrite of a word whose lane-3 beat is missing (R19 to R35). The reviewer of that last plan
 worked its cases from the specification alone, after the designs had started, so several
 fixes changed work in progress. The table keeps the failing case, its severity, the fix
-and the test or run that covers it. A covering test marked "not built" is in the test plan but
-does not run yet, and the README's known-issues list carries it. The tests are described in
-the test plan.
+and the test or run that covers it. The tests are described in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -56,8 +54,8 @@ the test plan.
      - In -R with a slow sink, refusing arrivals during backpressure loses half the triggers.
        A long stall lets the writer overwrite raw windows that then leave unflagged.
      - serious
-     - Backpressure refuses nothing by itself because the prediction grows with the stall. The
-       lock is kept until the raw readout ends, and a trailer word reports raw overruns.
+     - Backpressure refuses nothing by itself because the prediction grows with the stall. A
+       trailer word reports raw overruns, and the readout holds no scheduler lock (R15).
      - top tests ``dr5_slow_sink_r`` (one-in-five sink at 100 events/s, no overflow record)
        and ``dr5_stall_r`` (4 ms stall in a raw readout, overwritten channels flagged in the
        trailer)

@@ -561,16 +561,6 @@ been simulated.
    * - Smoke, forced copy and X runs
      - Not completed.
 
-Planned tests
--------------
-
-These cases belong to parts that are not built yet. Each rule is already in the specification.
-
-* Upsets in a neighbour's refinement accumulator and in the baseline register caught by their
-  duplicates (R3).
-* -R with a one-in-five sink, a 4 ms stall during a raw readout, and a long run with every event
-  selected (DR5, DR6).
-
 Formal
 ------
 
