@@ -187,9 +187,9 @@ The firing's sample index is ``8m``. Block ``m`` is evaluated during blocks ``m+
 ``m+2``, and its decisions take effect in the period ``8m+16`` (the period opened by the
 channel-0 beat of sample ``8m+16``), using CTRL, CH_EN, THRESH and HOLDOFF as they are in the
 second cycle after the channel-0 beat that opens that period. The FIR sums use the taps as they
-are while block ``m+1`` is received, so the
-taps should be written only while CTRL.RUN is 0; a tap write while RUN is 1 can give one block a
-mix of old and new taps. STATUS.ARMED is 1 from period 512 on.
+are while block ``m+1`` is received, so the taps should be written only while CTRL.RUN is 0, and
+RUN should be set no earlier than two blocks after the last tap write. A tap write while
+RUN is 1 can give one block a mix of old and new taps. STATUS.ARMED is 1 from period 512 on.
 
 Coincidence
 ~~~~~~~~~~~
