@@ -148,19 +148,19 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
 * A beat of channel 0 opens a sample period. The sample index ``sidx`` counts periods: the first
   channel-0 beat after the end of reset has ``sidx`` 0. ``sidx`` is 32 bits and wraps; every
   comparison of sample indices in this document is modulo 2^32, by the sign of the difference.
-* The bus should deliver channels 0 to 11 once each per period, in any order after channel 0, at
-  most 12 beats per 128 cycles, and channel-0 beats at least 128 cycles apart. Consecutive
-  beats may be in consecutive cycles.
+* The bus should deliver channels 0 to 11 once each per period, in any order after channel 0,
+  and channel-0 beats at least 128 cycles apart. The beats of a period may fall in any cycles
+  of it, and consecutive beats may be in consecutive cycles.
 * A beat of a channel above 11, a second beat of channels 1 to 11 in a period, and any beat
-  before the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``. A second
-  channel-0 beat always opens a new period.
-* A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
-  Its decimator sum adds nothing for that period and its ring lane keeps the value it held (the
-  sample of that channel four periods earlier, or zero after reset). If the missing beat is the
-  one of lane 3, the ring word is written in the third cycle after the channel-0 beat that
-  opens the next period, with lane 3 keeping its value in the same way. One word of every
-  channel is therefore written every four periods whatever beats are missing, and no window
-  can hold a word written before the last reset.
+  before the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``, which holds the
+  count from the third cycle after the beat. A second channel-0 beat always opens a new period.
+* A channel without a beat in a period is counted in ``CNT_BUS_ERR`` from the third cycle after
+  the channel-0 beat that opens the next period. Its decimator sum adds nothing for that period
+  and its ring lane keeps the value it held (the sample of that channel four periods earlier, or
+  zero after reset). If the missing beat is the one of lane 3, the ring word is written in the
+  third cycle after the channel-0 beat that opens the next period, with lane 3 keeping its value
+  in the same way. One word of every channel is therefore written every four periods whatever
+  beats are missing, and no window can hold a word written before the last reset.
 
 Trigger
 -------
