@@ -213,9 +213,9 @@ Ring buffers
 
 Every channel has a ring of 1,024 words of four samples, 4,096 samples deep. Sample ``s`` of
 a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds four 14-bit
-samples and one saturation bit (the OR of ``adc_sat_i`` over its four beats) under a (64,57)
-extended Hamming code. A word is written in the third cycle after the beat of its lane 3 is
-accepted, or, when that beat is missing, as described under ADC bus.
+samples and one saturation bit (the OR of ``adc_sat_i`` over the beats accepted for the word)
+under a (64,57) extended Hamming code. A word is written in the third cycle after the beat of
+its lane 3 is accepted, or, when that beat is missing, as described under ADC bus.
 
 A background scrub visits every word of every ring in address order, one visit every 32 cycles
 (a walk of 393,216 cycles plus waits), and only words written since reset. A single error it
