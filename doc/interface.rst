@@ -148,19 +148,19 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
 * A beat of channel 0 opens a sample period. The sample index ``sidx`` counts periods: the first
   channel-0 beat after the end of reset has ``sidx`` 0. ``sidx`` is 32 bits and wraps; every
   comparison of sample indices in this document is modulo 2^32, by the sign of the difference.
-* The bus should deliver channels 0 to 11 once each per period, in any order after channel 0, at
-  most 12 beats per 128 cycles, and channel-0 beats at least 128 cycles apart. Consecutive
-  beats may be in consecutive cycles.
+* The bus should deliver channels 0 to 11 once each per period, in any order after channel 0,
+  and channel-0 beats at least 128 cycles apart. The beats of a period may fall in any cycles
+  of it, and consecutive beats may be in consecutive cycles.
 * A beat of a channel above 11, a second beat of channels 1 to 11 in a period, and any beat
-  before the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``. A second
-  channel-0 beat always opens a new period.
-* A channel without a beat in a period is counted in ``CNT_BUS_ERR`` when the next period opens.
-  Its decimator sum adds nothing for that period and its ring lane keeps the value it held (the
-  sample of that channel four periods earlier, or zero after reset). If the missing beat is the
-  one of lane 3, the ring word is written in the third cycle after the channel-0 beat that
-  opens the next period, with lane 3 keeping its value in the same way. One word of every
-  channel is therefore written every four periods whatever beats are missing, and no window
-  can hold a word written before the last reset.
+  before the first channel-0 beat are ignored and counted in ``CNT_BUS_ERR``, which holds the
+  count from the third cycle after the beat. A second channel-0 beat always opens a new period.
+* A channel without a beat in a period is counted in ``CNT_BUS_ERR`` from the third cycle after
+  the channel-0 beat that opens the next period. Its decimator sum adds nothing for that period
+  and its ring lane keeps the value it held (the sample of that channel four periods earlier, or
+  zero after reset). If the missing beat is the one of lane 3, the ring word is written in the
+  third cycle after the channel-0 beat that opens the next period, with lane 3 keeping its value
+  in the same way. One word of every channel is therefore written every four periods whatever
+  beats are missing, and no window can hold a word written before the last reset.
 
 Trigger
 -------
@@ -185,10 +185,11 @@ Channel ``c`` fires in block ``m`` when all of these hold:
 
 The firing's sample index is ``8m``. Block ``m`` is evaluated during blocks ``m+1`` and
 ``m+2``, and its decisions take effect in the period ``8m+16`` (the period opened by the
-channel-0 beat of sample ``8m+16``), using CTRL, CH_EN, THRESH and HOLDOFF as they are when that
-period opens. The FIR sums use the taps as they are while block ``m+1`` is received, so the
-taps should be written only while CTRL.RUN is 0; a tap write while RUN is 1 can give one block a
-mix of old and new taps. STATUS.ARMED is 1 from period 512 on.
+channel-0 beat of sample ``8m+16``), using CTRL, CH_EN, THRESH and HOLDOFF as they are in the
+second cycle after the channel-0 beat that opens that period. The FIR sums use the taps as they
+are while block ``m+1`` is received, so the taps should be written only while CTRL.RUN is 0, and
+RUN should be set no earlier than two blocks after the last tap write. A tap write while
+RUN is 1 can give one block a mix of old and new taps. STATUS.ARMED is 1 from period 512 on.
 
 Coincidence
 ~~~~~~~~~~~
@@ -212,9 +213,9 @@ Ring buffers
 
 Every channel has a ring of 1,024 words of four samples, 4,096 samples deep. Sample ``s`` of
 a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds four 14-bit
-samples and one saturation bit (the OR of ``adc_sat_i`` over its four beats) under a (64,57)
-extended Hamming code. A word is written in the third cycle after the beat of its lane 3 is
-accepted, or, when that beat is missing, as described under ADC bus.
+samples and one saturation bit (the OR of ``adc_sat_i`` over the beats accepted for the word)
+under a (64,57) extended Hamming code. A word is written in the third cycle after the beat of
+its lane 3 is accepted, or, when that beat is missing, as described under ADC bus.
 
 A background scrub visits every word of every ring in address order, one visit every 32 cycles
 (a walk of 393,216 cycles plus waits), and only words written since reset. A single error it
@@ -301,7 +302,7 @@ index ``P`` with ``T - 512 <= P <= T + 1535``. A mark or trigger arriving after 
 compared with every queued event. One arriving before is caught by a register holding the
 largest ``P`` seen, compared when the event arrives. A mark reaches the scheduler up to
 ``8 * 15 + 16`` periods after its firing, so an event record is not handed to the formatter
-before period ``T + 1672``. An event's own firings are not marks. The ``T`` of a refused trigger counts like any other. The compares are modulo 2^32 as everywhere,
+before period ``T + 1672``. The firings an event counted are not marks. The ``T`` of a refused trigger counts like any other. The compares are modulo 2^32 as everywhere,
 and they stay exact after a pause of any length in which no mark or trigger arrives, for
 example while CTRL.RUN is 0 for hours.
 
