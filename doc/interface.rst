@@ -727,9 +727,13 @@ follow, and LEN is 12,343.
        with READER 0
 
 The selection is taken from RAW_SEL, RAW_AMP_MIN and RAW_CHI2_MAX as they are in the cycle
-before word 0 of the record is first valid on ``m_axis_tdata_o``, and from the record's own
-fields. A
-channel ``c`` qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
+in which the record formatter takes the record, and from the record's own fields. That cycle is
+at the latest the third cycle before word 0 of the record is first valid on
+``m_axis_tdata_o``, and it is exactly that cycle when ``m_axis_tvalid_o`` is low in it. It is
+at the earliest the cycle after the sink accepted the ninth word before the CRC word of the
+previous record (word LEN - 10 of an event record), because the formatter takes a record no
+earlier than the cycle in which it queues the previous record's CRC word. A channel ``c``
+qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
 7 are clear, AMP >= RAW_AMP_MIN (signed) and CHI2 <= RAW_CHI2_MAX (unsigned). The record is
 selected when RAW_SEL.ENABLE is 1, the number of qualifying channels is at least
 RAW_SEL.MIN_CH, and RAW_SEL.NO_PILEUP is 0 or the event is not flagged pile-up. MIN_CH 0
