@@ -286,12 +286,14 @@ to the record formatter. A refused trigger takes no entry: it is added to the re
 the last entry in the queue, which keeps a count and the ``T`` and timestamp of the run's first
 trigger. If the queue is empty, the refusal takes an entry of its own that holds only a run.
 
-The head event starts once period ``T + 1537`` has opened and the previous event has issued
-all its passes. At start the deadline is checked again: if ``now + C >= T + 3584`` the event is
-not processed and becomes an overflow record with reason "late". This check leaves out the
-re-run reserve, so a re-run of an event that started close to its deadline can still be cut
-at the read deadline of section Passes or by a lock overrun, and its channel then carries the
-overrun flag.
+The head event starts once period ``T + 1537`` has opened, the previous event has issued all
+its passes, and at most one started event has not yet had its record handed to the record
+formatter. Behind a stalled output later events therefore wait and can turn late. The deadline
+is checked again in every period in which the first two conditions hold, whether or not the
+third does: if ``now + C >= T + 3584`` the event is not processed and becomes an overflow record
+with reason "late". This check leaves out the re-run reserve, so a re-run of an event that
+started close to its deadline can still be cut at the read deadline of section Passes or by a
+lock overrun, and its channel then carries the overrun flag.
 
 Pile-up
 ~~~~~~~
