@@ -281,10 +281,12 @@ than ``now``. This changes no decision, because ``finish + RETRY`` is always lat
 ``now``, and it keeps ``R`` within the range of the modulo compares. In -C ``R`` does not
 exist.
 
-The queue has 16 entries. An admitted event takes one from arrival until its record is handed
-to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
-the last entry in the queue, which keeps a count and the ``T`` and timestamp of the run's first
-trigger. If the queue is empty, the refusal takes an entry of its own that holds only a run.
+The queue has 16 entries. An admitted event takes one at arrival. A refused trigger takes no
+entry: it is added to the refusal run of the last entry in the queue, which keeps a count and
+the ``T`` and timestamp of the run's first trigger. If the queue is empty, the refusal takes an
+entry of its own that holds only a run. The event and the refusal run of an entry keep it until
+the last of their records is handed to the record formatter, and a refusal judged before then
+joins that run if the entry is still the last in the queue.
 
 The head event starts once period ``T + 1537`` has opened, the previous event has issued all
 its passes, and at most one started event has not yet had its record handed to the record
