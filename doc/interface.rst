@@ -282,17 +282,21 @@ than ``now``. This changes no decision, because ``finish + RETRY`` is always lat
 ``now``, and it keeps ``R`` within the range of the modulo compares. In -C ``R`` does not
 exist.
 
-The queue has 16 entries. An admitted event takes one from arrival until its record is handed
-to the record formatter. A refused trigger takes no entry: it is added to the refusal run of
-the last entry in the queue, which keeps a count and the ``T`` and timestamp of the run's first
-trigger. If the queue is empty, the refusal takes an entry of its own that holds only a run.
+The queue has 16 entries. An admitted event takes one at arrival. A refused trigger takes no
+entry: it is added to the refusal run of the last entry in the queue, which keeps a count and
+the ``T`` and timestamp of the run's first trigger. If the queue is empty, the refusal takes an
+entry of its own that holds only a run. The event and the refusal run of an entry keep it until
+the last of their records is handed to the record formatter, and a refusal judged before then
+joins that run if the entry is still the last in the queue.
 
-The head event starts once period ``T + 1537`` has opened and the previous event has issued
-all its passes. At start the deadline is checked again: if ``now + C >= T + 3584`` the event is
-not processed and becomes an overflow record with reason "late". This check leaves out the
-re-run reserve, so a re-run of an event that started close to its deadline can still be cut
-at the read deadline of section Passes or by a lock overrun, and its channel then carries the
-overrun flag.
+The head event starts once period ``T + 1537`` has opened, the previous event has issued all
+its passes, and at most one started event has not yet had its record handed to the record
+formatter. Behind a stalled output later events therefore wait and can turn late. The deadline
+is checked again in every period in which the first two conditions hold, whether or not the
+third does: if ``now + C >= T + 3584`` the event is not processed and becomes an overflow record
+with reason "late". This check leaves out the re-run reserve, so a re-run of an event that
+started close to its deadline can still be cut at the read deadline of section Passes or by a
+lock overrun, and its channel then carries the overrun flag.
 
 Pile-up
 ~~~~~~~
@@ -729,9 +733,13 @@ follow, and LEN is 12,343.
        with READER 0
 
 The selection is taken from RAW_SEL, RAW_AMP_MIN and RAW_CHI2_MAX as they are in the cycle
-before word 0 of the record is first valid on ``m_axis_tdata_o``, and from the record's own
-fields. A
-channel ``c`` qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
+in which the record formatter takes the record, and from the record's own fields. That cycle is
+at the latest the third cycle before word 0 of the record is first valid on
+``m_axis_tdata_o``, and it is exactly that cycle when ``m_axis_tvalid_o`` is low in it. It is
+at the earliest the cycle after the sink accepted the ninth word before the CRC word of the
+previous record (word LEN - 10 of an event record), because the formatter takes a record no
+earlier than the cycle in which it queues the previous record's CRC word. A channel ``c``
+qualifies when bit ``c`` of RAW_SEL.CH_MASK is set, its CH_FLAGS bits 0, 3, 4 and
 7 are clear, AMP >= RAW_AMP_MIN (signed) and CHI2 <= RAW_CHI2_MAX (unsigned). The record is
 selected when RAW_SEL.ENABLE is 1, the number of qualifying channels is at least
 RAW_SEL.MIN_CH, and RAW_SEL.NO_PILEUP is 0 or the event is not flagged pile-up. MIN_CH 0
