@@ -49,10 +49,9 @@ on a port is the order of the grants. The scrub's cancel compare and the lock ch
 writer in its grant cycle. The lock check covers lane-3 beats only, because channel 0 has
 written the same word under the same check one period before a fill. A word is written in the
 cycle after the ``smp_valid_i`` of its lane-3 beat (or of the next channel-0 beat). Behind the
-port register and the output flops of ``lh_front`` that is the third cycle after the ADC beat,
-one more than the interface specification states. A log entry is added at the end of the
-fourth cycle after its grant. A reset in the cycle after a grant drops that access, since
-the bank's request flop is reset with the rest.
+port register and the output flops of ``lh_front`` that is the third cycle after the ADC beat.
+A log entry is added at the end of the fourth cycle after its grant. A reset in the cycle
+after a grant drops that access, since the bank's request flop is reset with the rest.
 
 Code
 ----
