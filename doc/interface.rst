@@ -306,9 +306,10 @@ index ``P`` with ``T - 512 <= P <= T + 1535``. A mark or trigger arriving after 
 compared with every queued event. One arriving before is caught by a register holding the
 largest ``P`` seen, compared when the event arrives. A mark reaches the scheduler up to
 ``8 * 15 + 16`` periods after its firing, so an event record is not handed to the formatter
-before period ``T + 1672``. The firings an event counted are not marks. The ``T`` of a refused trigger counts like any other. The compares are modulo 2^32 as everywhere,
-and they stay exact after a pause of any length in which no mark or trigger arrives, for
-example while CTRL.RUN is 0 for hours.
+before period ``T + 1672``. The firings an event counted are not marks. The ``T`` of a refused
+trigger counts like any other. The compares are modulo 2^32 as everywhere, and they stay exact
+after a pause of any length in which no mark or trigger arrives, for example while CTRL.RUN is
+0 for hours.
 
 Passes
 ------
