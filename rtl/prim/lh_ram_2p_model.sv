@@ -37,10 +37,6 @@ module lh_ram_2p_model #(
   task automatic flip_bit(input int unsigned addr, input int unsigned bit_index);
     mem_q[AddrW'(addr)][bit_index] = ~mem_q[AddrW'(addr)][bit_index];
   endtask
-
-  function automatic logic [Width-1:0] peek(input int unsigned addr);
-    return mem_q[AddrW'(addr)];
-  endfunction
 `endif
 
 endmodule
