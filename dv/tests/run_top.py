@@ -168,11 +168,12 @@ def build(variant, build_dir, dut_dir=None, upset=False):
                                                               sorted(Path(dut_dir).glob("*.sv"))]
     else:
         dut = rtl_sources(variant)
-    # the LTO and inline setup of VFLAGS in the Makefile
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
+    # the LTO and inline setup of VFLAGS in the Makefile, with its BUILD_JOBS
+    jobs = int(os.environ.get("BUILD_JOBS") or 0)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs), "-Wno-fatal",
                "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-O3", "-MAKEFLAGS", f"OPT_FAST='{CXX_OPT}' OPT_GLOBAL='{CXX_OPT}'",
-               "-LDFLAGS", f"{CXX_OPT} -flto=auto", "--timescale", "1ns/1ps",
+               "-LDFLAGS", f"{CXX_OPT} -flto={jobs or 'auto'}", "--timescale", "1ns/1ps",
                "--top-module", "tb_top",
                "-Mdir", str(out / "obj"),
                "-o", "../tb_top"]
