@@ -388,6 +388,14 @@ amplitude change, the datapath expiries and the records lost. After a miss the r
 again from reset with the upsets still to come, because a missed upset can leave wrong state
 behind that spoils every later event.
 
+An entry of a test's name in ``dv/tests/known_issues.txt`` waives every problem of the test,
+and an entry ``TEST/KIND`` waives only the problems that the scoring gives that kind. The
+campaign gives the kind ``catch-rate`` to a catch rate below 99% and to escapes, the misses
+that moved an amplitude past every check while every record arrived as the told model has it.
+A lost, repeated or out-of-order record, a failed record check, any other miss, a scoring
+error, a run in which no upset was scored, a crash and a time-out have no kind, so they fail
+the test and ``make test`` whatever the list holds.
+
 The two campaign runs below were scored before the watchdog, when a stop was counted as a miss
 and a flagged upset as caught.
 

@@ -1106,13 +1106,24 @@ def upset_next_part(case_dir):
 
 
 def known_issues():
+    """Test name to the waived problem kind and the reason. An entry TEST waives every problem
+    of the test, and an entry TEST/KIND only the problems of that kind."""
     known = {}
     if KNOWN.exists():
         for line in KNOWN.read_text().splitlines():
             parts = line.strip().split(None, 1)
             if parts and not parts[0].startswith("#"):
-                known[parts[0]] = parts[1] if len(parts) > 1 else ""
+                name, _, kind = parts[0].partition("/")
+                known[name] = (kind or None, parts[1] if len(parts) > 1 else "")
     return known
+
+
+def waived(problem, entry):
+    """A problem is plain text, or a (kind, text) pair that an entry of its kind can waive."""
+    if entry is None:
+        return False
+    kind = problem[0] if isinstance(problem, tuple) else None
+    return entry[0] is None or entry[0] == kind
 
 
 def main():
@@ -1216,11 +1227,13 @@ def main():
                         else max(figures.get(key, 0), value)
         summary = ", ".join(f"{k} {v:.0f}" if isinstance(v, float) else f"{k} {v}"
                             for k, v in figures.items())
+        entry = known.get(test["name"])
+        open_problems = [p for p in problems if not waived(p, entry)]
         if not problems:
             status = "PASS"
             passed += 1
-        elif test["name"] in known:
-            status = f"KNOWN FAIL ({known[test['name']]})"
+        elif not open_problems:
+            status = f"KNOWN FAIL ({entry[1]})"
             known_failed += 1
         else:
             status = "FAIL"
@@ -1228,10 +1241,13 @@ def main():
         log(f"{status} {test['name']}: {summary}")
         for line in notes:
             log(f"  {line}")
-        for line in problems[:60]:
+        lines = [p[1] if isinstance(p, tuple) else p for p in open_problems]
+        lines += [f"{p[1] if isinstance(p, tuple) else p} (known issue)" for p in problems
+                  if waived(p, entry)]
+        for line in lines[:60]:
             log(f"  {line}")
-        if len(problems) > 60:
-            log(f"  ... {len(problems) - 60} more")
+        if len(lines) > 60:
+            log(f"  ... {len(lines) - 60} more")
     cycles = sum(s["figures"].get("sim_cycles", 0) for r in results.values() for s in r)
     cpu = sum(s["figures"].get("sim_cpu_seconds", 0) for r in results.values() for s in r)
     if cpu > 0:

@@ -30,6 +30,7 @@ UPSET_SPAN = 9000           # cycles after the issue of the upset pass, about it
 RAM_SHARE = 0.2             # share of upsets that go to RAM words, the rest to flop bits
 AMP_MOVE = 1e-3             # relative amplitude change that an upset must not pass unflagged
 CATCH_TARGET = 0.99
+CATCH_KIND = "catch-rate"   # problem kind of a rate shortfall and its escapes
 DR7_BITS = (9, 10)
 DR7_FIRST_BIN = 21
 
@@ -1430,7 +1431,7 @@ def score_campaign(case_dir, run_dir, upsets, log, clean):
         channels = set(charged[upset["index"]])
         channels |= {(upset["T"], c) for c in range(lm.NUM_CH)}
         ends, shift, cut, moved_any, changed = {}, 0.0, False, False, False
-        missed, flagged, reruns, differs, small = [], [], [], [], False
+        missed, escaped, flagged, reruns, differs, small = [], [], [], [], [], False
         for t, channel in sorted(channels):
             seq = seq_of.get(t)
             reference = clean.get(seq)
@@ -1473,13 +1474,17 @@ def score_campaign(case_dir, run_dir, upsets, log, clean):
                     differs.append(f"{label}: re-run values differ from the told model")
             elif end == "clean":
                 if moving:
-                    missed.append(f"{label}: amplitude moved without a retry")
+                    escaped.append(f"{label}: amplitude moved without a retry")
                 elif have != want:
                     small = True
             else:
                 missed.append(f"{label}: {end}")
+        # An escape moved an amplitude past every check while every record arrived as the told
+        # model has it, so it costs catch rate and nothing else.
         outcome.update(moved=moved_any, shift=shift, cut=cut, ends=ends,
-                       expiries=expiries.get(upset["index"], []))
+                       expiries=expiries.get(upset["index"], []),
+                       escape=bool(escaped) and not missed and not differs)
+        missed = escaped + missed
         if moved_any and (missed or differs):
             outcome.update(result="missed", detail="; ".join(missed + differs))
         elif moved_any and flagged:
@@ -1527,7 +1532,9 @@ def upset_text(outcome):
 
 
 def summarize(shards, problems, notes):
-    """Campaign figures over every shard against the catch target."""
+    """Campaign figures over every shard against the catch target. A shortfall of the catch
+    rate and its escapes are problems of kind catch-rate, given as (kind, text), which a
+    known-issues entry of that kind can waive. Every other problem is a plain text."""
     outcomes = [o for shard in shards for o in shard["figures"].get("upset", [])]
     if not outcomes:
         problems.append("no upset was scored")
@@ -1571,9 +1578,16 @@ def summarize(shards, problems, notes):
                  f"({100 * rate:.2f} %, target {100 * CATCH_TARGET:.0f} %), "
                  f"{counts['false alarm']} retries where the result did not change")
     if rate < CATCH_TARGET:
-        problems.append(f"catch rate {100 * rate:.2f} % below {100 * CATCH_TARGET:.0f} %")
-    if missed:
-        problems.append(f"{len(missed)} missed upset(s)")
+        problems.append((CATCH_KIND, f"catch rate {100 * rate:.2f} % below "
+                                     f"{100 * CATCH_TARGET:.0f} %"))
+    escapes = [o for o in missed if o.get("escape")]
+    if escapes:
+        problems.append((CATCH_KIND, f"{len(escapes)} upset(s) moved an amplitude past every "
+                                     "check"))
+    others = [o for o in missed if not o.get("escape")]
+    if others:
+        problems.append(f"{len(others)} missed upset(s) lost a record, went without a re-run or "
+                        f"differ from the told model, first {others[0]['label']}")
 
 
 def score_dr7(upsets, passes, log, problems, notes, clean):
