@@ -338,14 +338,20 @@ fixed-point refinement does.
 Upsets
 ------
 
-The upset tests run on a second top-level build in which every ``*_q`` register below
-``lh_fft`` and ``lh_of`` can be written by name through VPI, and which leaves out the design's
-own assertions, because an upset breaks the invariants they state. The register list comes
+The upset tests that write registers or force nets run on a second top-level build
+(``LH_UPSET``) in which every ``*_q`` register below ``lh_fft`` and ``lh_of`` can be written by
+name through VPI. It leaves out the design's own assertions (``LH_NO_ASSERT``), because a
+written register or a forced net can break the invariants they state. The register list comes
 from Verilator's JSON output, and the sizes from the simulator itself. The same build reaches
 the sample index registers of ``lh_front_bus``, the ring's window reader and the classifier for
 ``wd_stops`` and ``pileup_long_pause``, and the campaign does not draw from these. The copies of every
 triple-voted value below ``lh_out``, ``lh_sched`` and ``lh_cstore`` are listed and writable
 in the same way for ``tmr_copies``.
+
+``store_flips``, ``store_unc_read`` and ``cs_double_meets_scrub`` only flip and read words of
+the coefficient-store RAM models. The testbench reaches these by hierarchical name in every
+build, so the three tests run on the normal build with the assertions on. A flipped RAM word is
+input that the code must absorb, and no assertion may fire.
 
 A campaign event carries pulses on all twelve channels, 450 samples after the previous one.
 Each event gets one upset: a random channel, a cycle up to 9,000 cycles after the issue of that
@@ -510,8 +516,8 @@ first and must pass.
      - Verilator
      - The top-level test of the same name on the netlist: the same stimulus, the same
        expected records from the model and the same port checks, from random initial state.
-       The testbench is ``tb_top`` without its store bit flips, which reach into the RTL
-       hierarchy of the RAM wrappers.
+       The testbench is ``tb_top`` without its store bit flips and its upset module, which
+       reach into the RTL hierarchy.
    * - ``r1_forced_copy_c``, ``r1_forced_copy_r``
      - Verilator
      - The smoke case with copy 1 of the record formatter's state forced to the inverse of

@@ -81,14 +81,19 @@ def tail(path, lines=25):
 
 # VERILATOR BUILD
 def gate_testbench(out):
-    """tb_top without its store bit flips, which reach into the RTL hierarchy of the RAM
-    wrappers that the netlist no longer has. The smoke cases flip no store bits."""
+    """tb_top without its store bit flips and its upset module, which reach into the RTL
+    hierarchy that the netlist no longer has. The smoke cases flip no store bits and have no
+    upset actions."""
     text = TB_TOP.read_text()
     block = re.search(r"^`ifndef LH_PSD_R\n(.*?)^`endif\n", text, re.S | re.M)
     if not block or "store_flip" not in block.group(1):
         raise RuntimeError("dv/tb/tb_top.sv: the store flip block was not found")
+    text = text[:block.start()] + text[block.end():]
+    instance = re.search(r"^  lh_upset u_upset \(\n.*?^  \);\n", text, re.S | re.M)
+    if not instance:
+        raise RuntimeError("dv/tb/tb_top.sv: the upset module instance was not found")
     path = out / "tb_top.sv"
-    path.write_text(text[:block.start()] + text[block.end():])
+    path.write_text(text[:instance.start()] + text[instance.end():])
     return path
 
 

@@ -1,6 +1,4 @@
-// Register upsets, forced check verdicts and store flips for the upset tests.
-`ifdef LH_UPSET
-
+// Register upsets, forced check verdicts, store flips and the pass log for the upset tests.
 `define LH_UPSET_TOP tb_top.u_dut.u_top
 
 module lh_upset
@@ -10,6 +8,7 @@ module lh_upset
     input logic [63:0] cycle_i
 );
 
+`ifdef LH_UPSET
   import "DPI-C" function int lh_upset_size(
     input string name,
     output int elements
@@ -20,6 +19,7 @@ module lh_upset
     input int element,
     input int bit_index
   );
+`endif
 
   typedef enum int {
     ActFlip      = 0,  // register bit, a delay after the issue of a pass
@@ -29,7 +29,8 @@ module lh_upset
     ActPeek      = 4,  // store word logged at an absolute cycle
     ActFlipAt    = 5,  // register bit at an absolute cycle
     ActFlipClass = 6,  // register bit, a delay after the next classifier grant of the store
-    ActFlipYbin  = 7   // register bit at the Y beat of its pass whose bin the delay field holds
+    ActFlipYbin  = 7,  // register bit at the Y beat of its pass whose bin the delay field holds
+    ActStorePass = 8   // store word bit, a delay after the issue of a pass
   } action_e;
 
   // ACTIONS FROM THE CASE
@@ -73,6 +74,7 @@ module lh_upset
     int arg1;
     int arg2;
     string name;
+`ifdef LH_UPSET
     string inventory;
 
     // a run that only lists register sizes ends here
@@ -93,36 +95,55 @@ module lh_upset
       $fclose(out_fd);
       $finish;
     end
+`endif
 
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "TB_ERROR no +case given");
     fd = $fopen({case_dir, "/tb_upsets.txt"}, "r");
+`ifdef LH_UPSET
     if (fd == 0) $fatal(1, "TB_ERROR cannot open %s/tb_upsets.txt", case_dir);
-    while ($fscanf(
-        fd, "%d %d %d %d %d %d %d %d %s", kind, index, t, ch, attempt, delay, arg1, arg2, name
-    ) == 9) begin
-      act_kind.push_back(kind);
-      act_index.push_back(index);
-      act_t.push_back(t);
-      act_ch.push_back(ch);
-      act_attempt.push_back(attempt);
-      act_delay.push_back(delay);
-      act_arg1.push_back(arg1);
-      act_arg2.push_back(arg2);
-      act_name.push_back(name);
-      act_done.push_back(1'b0);
-      act_due.push_back((kind >= ActStore && kind < ActFlipClass) ? delay : -1);
-      act_id.push_back(-1);
-      if (kind >= ActStore && kind < ActFlipClass) armed.push_back(act_kind.size() - 1);
+`endif
+
+    // without an action file the module stays idle
+    if (fd != 0) begin
+      while ($fscanf(
+          fd, "%d %d %d %d %d %d %d %d %s", kind, index, t, ch, attempt, delay, arg1, arg2, name
+      ) == 9) begin
+`ifndef LH_UPSET
+        if (!(kind inside {ActStore, ActPeek, ActStorePass}))
+          $display("TB_ERROR upset %0d: action %0d needs the upset build", index, kind);
+`endif
+        act_kind.push_back(kind);
+        act_index.push_back(index);
+        act_t.push_back(t);
+        act_ch.push_back(ch);
+        act_attempt.push_back(attempt);
+        act_delay.push_back(delay);
+        act_arg1.push_back(arg1);
+        act_arg2.push_back(arg2);
+        act_name.push_back(name);
+        act_done.push_back(1'b0);
+        act_due.push_back((kind >= ActStore && kind < ActFlipClass) ? delay : -1);
+        act_id.push_back(-1);
+        if (kind >= ActStore && kind < ActFlipClass) armed.push_back(act_kind.size() - 1);
+      end
+      $fclose(fd);
+      log_fd  = $fopen({case_dir, "/upset_log.txt"}, "w");
+      pass_fd = $fopen({case_dir, "/passes.txt"}, "w");
+      if (log_fd == 0 || pass_fd == 0) $fatal(1, "TB_ERROR cannot write the upset logs");
+
+      // The monitor and the actions run only for a case with an action file, so that every
+      // other run on the normal build pays nothing for them in each cycle.
+      fork
+        monitor_passes();
+        run_actions();
+      join_none
     end
-    $fclose(fd);
-    log_fd  = $fopen({case_dir, "/upset_log.txt"}, "w");
-    pass_fd = $fopen({case_dir, "/passes.txt"}, "w");
-    if (log_fd == 0 || pass_fd == 0) $fatal(1, "TB_ERROR cannot write the upset logs");
   end
 
   // PASS MONITOR
-  always @(posedge clk_i) begin
-    if (pass_fd != 0) begin
+  task automatic monitor_passes();
+    forever begin
+      @(posedge clk_i);
       if (tb_top.rst_n && `LH_UPSET_TOP.u_sched.wdog_o) $fdisplay(pass_fd, "W %0d", cycle_i);
       if (`LH_UPSET_TOP.pass_valid && `LH_UPSET_TOP.pass_ready) begin
         longint key;
@@ -140,7 +161,9 @@ module lh_upset
               && act_t[i] == id_t[id]
               && act_ch[i] == id_ch[id] && act_attempt[i] == id_attempt[id]) begin
             act_id[i] = id;
-            if (act_kind[i] == ActFlip) act_due[i] = longint'(cycle_i) + act_delay[i];
+            if (act_kind[i] inside {ActFlip, ActStorePass}) begin
+              act_due[i] = longint'(cycle_i) + act_delay[i];
+            end
             armed.push_back(i);
           end
         end
@@ -155,9 +178,13 @@ module lh_upset
                   `LH_UPSET_TOP.res.amp, `LH_UPSET_TOP.res.chi2, `LH_UPSET_TOP.res.peak,
                   `LH_UPSET_TOP.res.check_fail, `LH_UPSET_TOP.res.no_coef);
       end
+      for (int j = armed.size() - 1; j >= 0; j--) begin
+        if (act_done[armed[j]]) armed.delete(j);
+      end
     end
-  end
+  endtask
 
+`ifdef LH_UPSET
   // FORCED NETS
   // A forced value is set at a falling edge and released at the next one. A beat that is not
   // taken in between is forced again later.
@@ -217,8 +244,10 @@ module lh_upset
     end
   end
 
-  // Y BEATS
-  always @(negedge clk_i) begin
+  // Y BEATS AND CLASSIFIER GRANTS
+  // These set the due cycle of a flip at a falling edge and run ahead of the flips of that
+  // edge, so a flip due at a Y beat lands on it.
+  function automatic void arm_on_beats();
     if (`LH_UPSET_TOP.ybin_valid && `LH_UPSET_TOP.ybin_ready) begin
       foreach (armed[j]) begin
         automatic int i = armed[j];
@@ -229,13 +258,10 @@ module lh_upset
         end
       end
     end
-  end
 
-  // CLASSIFIER GRANTS
-  // The first classifier grant after the issue of the named pass starts the delay, so the
-  // flip lands inside the inference of that pass's event when the events are well apart.
+    // The first classifier grant after the issue of the named pass starts the delay, so the
+    // flip lands inside the inference of that pass's event when the events are well apart.
 `ifndef LH_PSD_R
-  always @(negedge clk_i) begin
     if (`LH_UPSET_TOP.u_cstore.cls_gnt_o) begin
       foreach (armed[j]) begin
         automatic int i = armed[j];
@@ -245,7 +271,9 @@ module lh_upset
         end
       end
     end
-  end
+`endif
+  endfunction
+
 `endif
 
   // STORE WORDS
@@ -276,53 +304,55 @@ module lh_upset
   endfunction
 
   // FLIPS AND PEEKS
-  always @(negedge clk_i) begin
-    foreach (armed[j]) begin
-      automatic int i = armed[j];
-      if (!act_done[i] && act_due[i] >= 0 && longint'(cycle_i) >= act_due[i]) begin
-        int old;
-        act_done[i] = 1'b1;
-        case (act_kind[i])
-          ActFlip, ActFlipAt, ActFlipClass, ActFlipYbin: begin
-            // element -2 picks the entry of the pass id, for arrays kept per pass, and -3 the
-            // entry at the read pointer beside a FIFO's storage, the next word to leave it
-            if (act_arg1[i] == -2) act_arg1[i] = act_id[i];
-            if (act_arg1[i] == -3) begin
-              act_arg1[i] = lh_upset_read({act_name[i].substr(0, act_name[i].len() - 6),
-                                           "rd_ptr_q"});
+  task automatic run_actions();
+    forever begin
+      @(negedge clk_i);
+`ifdef LH_UPSET
+      arm_on_beats();
+`endif
+      foreach (armed[j]) begin
+        automatic int i = armed[j];
+        if (!act_done[i] && act_due[i] >= 0 && longint'(cycle_i) >= act_due[i]) begin
+          int old;
+          act_done[i] = 1'b1;
+          case (act_kind[i])
+`ifdef LH_UPSET
+            ActFlip, ActFlipAt, ActFlipClass, ActFlipYbin: begin
+              // element -2 picks the entry of the pass id, for arrays kept per pass, and -3 the
+              // entry at the read pointer beside a FIFO's storage, the next word to leave it
+              if (act_arg1[i] == -2) act_arg1[i] = act_id[i];
+              if (act_arg1[i] == -3) begin
+                act_arg1[i] =
+                    lh_upset_read({act_name[i].substr(0, act_name[i].len() - 6), "rd_ptr_q"});
+              end
+              old = lh_upset_flip(act_name[i], act_arg1[i], act_arg2[i]);
+              if (old < 0)
+                $display(
+                    "TB_ERROR upset %0d: no bit %0d of %s[%0d]",
+                    act_index[i],
+                    act_arg2[i],
+                    act_name[i],
+                    act_arg1[i]
+                );
+              $fdisplay(log_fd, "FLIP %0d %0d %s %0d %0d %0d", act_index[i], cycle_i, act_name[i],
+                        act_arg1[i], act_arg2[i], old);
             end
-            old = lh_upset_flip(act_name[i], act_arg1[i], act_arg2[i]);
-            if (old < 0)
-              $display(
-                  "TB_ERROR upset %0d: no bit %0d of %s[%0d]",
-                  act_index[i],
-                  act_arg2[i],
-                  act_name[i],
-                  act_arg1[i]
-              );
-            $fdisplay(log_fd, "FLIP %0d %0d %s %0d %0d %0d", act_index[i], cycle_i, act_name[i],
-                      act_arg1[i], act_arg2[i], old);
-          end
-          ActStore: begin
-            store_flip(act_arg1[i], act_arg2[i]);
-            $fdisplay(log_fd, "STORE %0d %0d %0d %0d", act_index[i], cycle_i, act_arg1[i],
-                      act_arg2[i]);
-          end
-          ActPeek: begin
-            $fdisplay(log_fd, "PEEK %0d %0d %0d %016x", act_index[i], cycle_i, act_arg1[i],
-                      store_peek(act_arg1[i]));
-          end
-          default: ;
-        endcase
+`endif
+            ActStore, ActStorePass: begin
+              store_flip(act_arg1[i], act_arg2[i]);
+              $fdisplay(log_fd, "STORE %0d %0d %0d %0d", act_index[i], cycle_i, act_arg1[i],
+                        act_arg2[i]);
+            end
+            ActPeek: begin
+              $fdisplay(log_fd, "PEEK %0d %0d %0d %016x", act_index[i], cycle_i, act_arg1[i],
+                        store_peek(act_arg1[i]));
+            end
+            default: ;
+          endcase
+        end
       end
     end
-  end
-
-  always @(posedge clk_i) begin
-    for (int j = armed.size() - 1; j >= 0; j--) begin
-      if (act_done[armed[j]]) armed.delete(j);
-    end
-  end
+  endtask
 
   final begin
     if (log_fd != 0) $fclose(log_fd);
@@ -332,5 +362,3 @@ module lh_upset
 endmodule
 
 `undef LH_UPSET_TOP
-
-`endif

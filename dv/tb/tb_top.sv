@@ -149,12 +149,10 @@ module tb_top;
       .irq_i    (irq)
   );
 
-`ifdef LH_UPSET
   lh_upset u_upset (
       .clk_i  (clk),
       .cycle_i(cycle)
   );
-`endif
 
   // RESETS
   // rst_n is low at exactly the rising edges of each listed span

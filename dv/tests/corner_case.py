@@ -34,8 +34,6 @@ SWEEP_FIRST = 300           # cycles after the pass issue of the first sweep poi
 SWEEP_SPAN = 7000           # cycles covered by the sweep, about one pass
 BEFORE_PASSES = 1400        # periods after the onset, before any pass of the event
 AFTER_PASSES = 1537 + 500   # periods after the onset, once the walk has passed every set
-STORE_MEM = "tb_top.u_dut.u_top.u_cstore.u_mem.g_bank[{}].u_ram.u_model.mem_q"
-BANK_WORDS = 2048
 
 # RESET DURING A RECORD WITH RAW WINDOWS
 # The record of an event with raw windows leaves from about T + 1,700 periods on and takes
@@ -194,13 +192,11 @@ def make_scrub_read(case_dir, seed, events):
             raise SystemExit(f"scrub case: no single exact event near onset {event['onset']:.0f}")
         for flip in event["flips"]:
             address = uc.CH_SET_STRIDE * flip["channel"] + flip["word"]
-            name = STORE_MEM.format(address // BANK_WORDS)
             actions.append(uc.action(uc.ACT_PEEK, len(actions),
                                      delay=grid + lm.PERIOD_CYCLES * (drain + 10), arg1=address))
             for bit in flip["bits"]:
-                actions.append(uc.action(uc.ACT_FLIP, len(actions), match[0]["T"],
-                                         flip["channel"], 1, flip["delay"], address % BANK_WORDS,
-                                         bit, name))
+                actions.append(uc.action(uc.ACT_STORE_PASS, len(actions), match[0]["T"],
+                                         flip["channel"], 1, flip["delay"], address, bit))
             actions.append(uc.action(uc.ACT_PEEK, len(actions), delay=grid + lm.PERIOD_CYCLES *
                                      uc.tail_period(stim), arg1=address))
             flips.append(dict(flip, address=address, seq=match[0]["seq"], reads=event["reads"]))
@@ -263,9 +259,9 @@ def score_scrub_read(case_dir, problems, notes):
     plan = json.loads((Path(case_dir) / "upsets.json").read_text())["extra"]["flips"]
     log = uc.read_log(case_dir)
     reads = apb_reads(case_dir)
-    flipped = defaultdict(int)
-    for values in log["FLIP"]:
-        flipped[(values[2], int(values[3]))] += int(values[-1]) >= 0
+    flipped = defaultdict(set)
+    for values in log["STORE"]:
+        flipped[int(values[2])].add(int(values[3]))
     peeks = defaultdict(list)
     for values in log["PEEK"]:
         peeks[int(values[2])].append(int(values[3], 16))
@@ -295,8 +291,7 @@ def score_scrub_read(case_dir, problems, notes):
             label = f"SEQ {flip['seq']} set {flip['channel']} word {flip['word']} " \
                     f"+{flip['delay']} cycles"
             address = flip["address"]
-            if flipped.get((STORE_MEM.format(address // BANK_WORDS), address % BANK_WORDS),
-                           0) != 2:
+            if flipped.get(address) != set(flip["bits"]):
                 problems.append(f"{label}: the two bits were not flipped")
                 continue
             mine = [e for e in logged if (e >> 16) & 0xF == flip["channel"]

@@ -45,6 +45,11 @@ SETUP_PERIODS = 6000  # configuration, loads and the drain at the end
 CXX_OPT = "-O2 -flto --param max-inline-insns-auto=100 --param inline-unit-growth=400 " \
           "--param large-function-growth=400"
 
+# The upset build writes registers through VPI and forces nets between units. A written
+# register or a forced net can break invariants that the design's assertions state, so that
+# build alone leaves them out. Store RAM flips need no VPI and run on the normal build.
+UPSET_DEFINES = ["+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+
 APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4, "IRQ": 5}
 FAULT_KINDS = {"drop": 0, "dup": 1, "bad_channel": 2}
 SINK_PATTERNS = {"none": 0, "one_in_five": 1, "random50": 2}
@@ -109,15 +114,12 @@ TESTS = [
          events=(23, 23)),
     dict(name="coef_fetch_upsets", kind="upset", upset_kind="coef_fetch", upset_build=True,
          events=(9, 9)),
-    dict(name="store_flips", kind="upset", upset_kind="store", upset_build=True,
-         events=(1, 1)),
-    dict(name="store_unc_read", kind="upset", upset_kind="store_read", upset_build=True,
-         events=(1, 1)),
+    dict(name="store_flips", kind="upset", upset_kind="store", events=(1, 1)),
+    dict(name="store_unc_read", kind="upset", upset_kind="store_read", events=(1, 1)),
     dict(name="tmr_copies", kind="upset", upset_kind="tmr", upset_build=True, events=(2, 2)),
     dict(name="tmr_copies_r", kind="upset", upset_kind="tmr", upset_build=True, variant="r",
          events=(2, 2)),
-    dict(name="cs_double_meets_scrub", kind="scrub_read", corner=True, upset_build=True,
-         events=(6, 32)),
+    dict(name="cs_double_meets_scrub", kind="scrub_read", corner=True, events=(6, 32)),
     dict(name="pileup_long_pause", kind="long_pause", corner=True, upset_build=True,
          events=(2, 2)),
     dict(name="lane3_after_reset", kind="lane3_reset", corner=True, events=(1, 1)),
@@ -186,7 +188,7 @@ def build(variant, build_dir, dut_dir=None, upset=False):
         command += ["--coverage-line", "--coverage-user"]
         extra = [str(COVER_BIND.relative_to(ROOT))]
     if upset:
-        command += ["--vpi", "+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        command += ["--vpi"] + UPSET_DEFINES
         extra = [str(UPSET_VLT.relative_to(ROOT)), str(UPSET_CPP)]
     command += extra + dut + tb_sources()
 
@@ -209,7 +211,7 @@ def build(variant, build_dir, dut_dir=None, upset=False):
     if upset:
         sys.path.insert(0, str(UPSET.parent))
         import upset_case
-        defines = ["+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        defines = list(UPSET_DEFINES)
         if variant == "r":
             defines.append("+define+LH_PSD_R")
         error = upset_case.inventory(binary, out, dut + tb_sources(), defines)

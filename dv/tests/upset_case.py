@@ -65,7 +65,7 @@ FLAG_RETRIED = 1 << 6
 FLAG_NO_PASS = 0x91         # no coefficients, overrun or disabled
 
 ACT_FLIP, ACT_YBIN, ACT_VERDICT, ACT_STORE, ACT_PEEK, ACT_FLIP_AT, ACT_FLIP_CLASS, \
-    ACT_FLIP_YBIN = range(8)
+    ACT_FLIP_YBIN, ACT_STORE_PASS = range(9)
 PASS_ELEMENT = -2           # element of a register array picked by the pass id at its issue
 READ_ELEMENT = -3           # element of a FIFO's storage at its read pointer when flipped
 
