@@ -338,14 +338,20 @@ fixed-point refinement does.
 Upsets
 ------
 
-The upset tests run on a second top-level build in which every ``*_q`` register below
-``lh_fft`` and ``lh_of`` can be written by name through VPI, and which leaves out the design's
-own assertions, because an upset breaks the invariants they state. The register list comes
+The upset tests that write registers or force nets run on a second top-level build
+(``LH_UPSET``) in which every ``*_q`` register below ``lh_fft`` and ``lh_of`` can be written by
+name through VPI. It leaves out the design's own assertions (``LH_NO_ASSERT``), because a
+written register or a forced net can break the invariants they state. The register list comes
 from Verilator's JSON output, and the sizes from the simulator itself. The same build reaches
 the sample index registers of ``lh_front_bus``, the ring's window reader and the classifier for
 ``wd_stops`` and ``pileup_long_pause``, and the campaign does not draw from these. The copies of every
 triple-voted value below ``lh_out``, ``lh_sched`` and ``lh_cstore`` are listed and writable
 in the same way for ``tmr_copies``.
+
+``store_flips``, ``store_unc_read`` and ``cs_double_meets_scrub`` only flip and read words of
+the coefficient-store RAM models. The testbench reaches these by hierarchical name in every
+build, so the three tests run on the normal build with the assertions on. A flipped RAM word is
+input that the code must absorb, and no assertion may fire.
 
 A campaign event carries pulses on all twelve channels, 450 samples after the previous one.
 Each event gets one upset: a random channel, a cycle up to 9,000 cycles after the issue of that
@@ -387,6 +393,14 @@ many of them by an expiry), those only flagged, every miss with its register, el
 amplitude change, the datapath expiries and the records lost. After a miss the run starts
 again from reset with the upsets still to come, because a missed upset can leave wrong state
 behind that spoils every later event.
+
+An entry of a test's name in ``dv/tests/known_issues.txt`` waives every problem of the test,
+and an entry ``TEST/KIND`` waives only the problems that the scoring gives that kind. The
+campaign gives the kind ``catch-rate`` to a catch rate below 99% and to escapes, the misses
+that moved an amplitude past every check while every record arrived as the told model has it.
+A lost, repeated or out-of-order record, a failed record check, any other miss, a scoring
+error, a run in which no upset was scored, a crash and a time-out have no kind, so they fail
+the test and ``make test`` whatever the list holds.
 
 The two campaign runs below were scored before the watchdog, when a stop was counted as a miss
 and a flagged upset as caught.
@@ -502,8 +516,8 @@ first and must pass.
      - Verilator
      - The top-level test of the same name on the netlist: the same stimulus, the same
        expected records from the model and the same port checks, from random initial state.
-       The testbench is ``tb_top`` without its store bit flips, which reach into the RTL
-       hierarchy of the RAM wrappers.
+       The testbench is ``tb_top`` without its store bit flips and its upset module, which
+       reach into the RTL hierarchy.
    * - ``r1_forced_copy_c``, ``r1_forced_copy_r``
      - Verilator
      - The smoke case with copy 1 of the record formatter's state forced to the inverse of

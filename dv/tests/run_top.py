@@ -45,6 +45,11 @@ SETUP_PERIODS = 6000  # configuration, loads and the drain at the end
 CXX_OPT = "-O2 -flto --param max-inline-insns-auto=100 --param inline-unit-growth=400 " \
           "--param large-function-growth=400"
 
+# The upset build writes registers through VPI and forces nets between units. A written
+# register or a forced net can break invariants that the design's assertions state, so that
+# build alone leaves them out. Store RAM flips need no VPI and run on the normal build.
+UPSET_DEFINES = ["+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+
 APB_OPS = {"W": 0, "R": 1, "RX": 2, "WE": 3, "RE": 4, "IRQ": 5}
 FAULT_KINDS = {"drop": 0, "dup": 1, "bad_channel": 2}
 SINK_PATTERNS = {"none": 0, "one_in_five": 1, "random50": 2}
@@ -109,15 +114,12 @@ TESTS = [
          events=(23, 23)),
     dict(name="coef_fetch_upsets", kind="upset", upset_kind="coef_fetch", upset_build=True,
          events=(9, 9)),
-    dict(name="store_flips", kind="upset", upset_kind="store", upset_build=True,
-         events=(1, 1)),
-    dict(name="store_unc_read", kind="upset", upset_kind="store_read", upset_build=True,
-         events=(1, 1)),
+    dict(name="store_flips", kind="upset", upset_kind="store", events=(1, 1)),
+    dict(name="store_unc_read", kind="upset", upset_kind="store_read", events=(1, 1)),
     dict(name="tmr_copies", kind="upset", upset_kind="tmr", upset_build=True, events=(2, 2)),
     dict(name="tmr_copies_r", kind="upset", upset_kind="tmr", upset_build=True, variant="r",
          events=(2, 2)),
-    dict(name="cs_double_meets_scrub", kind="scrub_read", corner=True, upset_build=True,
-         events=(6, 32)),
+    dict(name="cs_double_meets_scrub", kind="scrub_read", corner=True, events=(6, 32)),
     dict(name="pileup_long_pause", kind="long_pause", corner=True, upset_build=True,
          events=(2, 2)),
     dict(name="lane3_after_reset", kind="lane3_reset", corner=True, events=(1, 1)),
@@ -168,11 +170,12 @@ def build(variant, build_dir, dut_dir=None, upset=False):
                                                               sorted(Path(dut_dir).glob("*.sv"))]
     else:
         dut = rtl_sources(variant)
-    # the LTO and inline setup of VFLAGS in the Makefile
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "0", "-Wno-fatal",
+    # the LTO and inline setup of VFLAGS in the Makefile, with its BUILD_JOBS
+    jobs = int(os.environ.get("BUILD_JOBS") or 0)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs), "-Wno-fatal",
                "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-O3", "-MAKEFLAGS", f"OPT_FAST='{CXX_OPT}' OPT_GLOBAL='{CXX_OPT}'",
-               "-LDFLAGS", f"{CXX_OPT} -flto=auto", "--timescale", "1ns/1ps",
+               "-LDFLAGS", f"{CXX_OPT} -flto={jobs or 'auto'}", "--timescale", "1ns/1ps",
                "--top-module", "tb_top",
                "-Mdir", str(out / "obj"),
                "-o", "../tb_top"]
@@ -185,7 +188,7 @@ def build(variant, build_dir, dut_dir=None, upset=False):
         command += ["--coverage-line", "--coverage-user"]
         extra = [str(COVER_BIND.relative_to(ROOT))]
     if upset:
-        command += ["--vpi", "+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        command += ["--vpi"] + UPSET_DEFINES
         extra = [str(UPSET_VLT.relative_to(ROOT)), str(UPSET_CPP)]
     command += extra + dut + tb_sources()
 
@@ -208,7 +211,7 @@ def build(variant, build_dir, dut_dir=None, upset=False):
     if upset:
         sys.path.insert(0, str(UPSET.parent))
         import upset_case
-        defines = ["+define+LH_UPSET", "+define+LH_NO_ASSERT"]
+        defines = list(UPSET_DEFINES)
         if variant == "r":
             defines.append("+define+LH_PSD_R")
         error = upset_case.inventory(binary, out, dut + tb_sources(), defines)
@@ -1105,13 +1108,24 @@ def upset_next_part(case_dir):
 
 
 def known_issues():
+    """Test name to the waived problem kind and the reason. An entry TEST waives every problem
+    of the test, and an entry TEST/KIND only the problems of that kind."""
     known = {}
     if KNOWN.exists():
         for line in KNOWN.read_text().splitlines():
             parts = line.strip().split(None, 1)
             if parts and not parts[0].startswith("#"):
-                known[parts[0]] = parts[1] if len(parts) > 1 else ""
+                name, _, kind = parts[0].partition("/")
+                known[name] = (kind or None, parts[1] if len(parts) > 1 else "")
     return known
+
+
+def waived(problem, entry):
+    """A problem is plain text, or a (kind, text) pair that an entry of its kind can waive."""
+    if entry is None:
+        return False
+    kind = problem[0] if isinstance(problem, tuple) else None
+    return entry[0] is None or entry[0] == kind
 
 
 def main():
@@ -1215,11 +1229,13 @@ def main():
                         else max(figures.get(key, 0), value)
         summary = ", ".join(f"{k} {v:.0f}" if isinstance(v, float) else f"{k} {v}"
                             for k, v in figures.items())
+        entry = known.get(test["name"])
+        open_problems = [p for p in problems if not waived(p, entry)]
         if not problems:
             status = "PASS"
             passed += 1
-        elif test["name"] in known:
-            status = f"KNOWN FAIL ({known[test['name']]})"
+        elif not open_problems:
+            status = f"KNOWN FAIL ({entry[1]})"
             known_failed += 1
         else:
             status = "FAIL"
@@ -1227,10 +1243,13 @@ def main():
         log(f"{status} {test['name']}: {summary}")
         for line in notes:
             log(f"  {line}")
-        for line in problems[:60]:
+        lines = [p[1] if isinstance(p, tuple) else p for p in open_problems]
+        lines += [f"{p[1] if isinstance(p, tuple) else p} (known issue)" for p in problems
+                  if waived(p, entry)]
+        for line in lines[:60]:
             log(f"  {line}")
-        if len(problems) > 60:
-            log(f"  ... {len(problems) - 60} more")
+        if len(lines) > 60:
+            log(f"  ... {len(lines) - 60} more")
     cycles = sum(s["figures"].get("sim_cycles", 0) for r in results.values() for s in r)
     cpu = sum(s["figures"].get("sim_cpu_seconds", 0) for r in results.values() for s in r)
     if cpu > 0:
