@@ -125,6 +125,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Clean passes without a check failure | every pass | no retry and zero CNT_RETRY and CNT_CHECK_FAIL over noise, tiny and full-scale pulses on baselines of -6,000 to +2,000 LSB and a saturated channel | `make test` (`checks_clean`) |
 | Worst clean frame against the energy and forward linear tolerances | below 1 | 0.060 (forward energy), 0.025 (inverse energy), 0.279 (forward linear) | `make unit-energy` |
 | Amplitude-moving single upsets caught and re-run | 99% | 99 of 110 (90.0%) in 2,000 upsets on the RTL before the delay-line word parity, 8 of them through a watchdog expiry. 10 more were flagged "check failed" and 1 was missed (listed under Known issues). 18 expiries, no record lost or repeated. Earlier runs, scored with a stop as a miss and before the watchdog: 77 of 89 (86.5%) and 101 of 119 (84.9%). The 2,000 upsets were not run again on the current RTL | `make accept` (`upset_campaign`) |
+| The same, reduced count | as above | 3 of 4 (75%) in 100 upsets, 1 flagged, 1 expiry, no record lost or repeated | `make test` (`upset_campaign`) |
+| Coefficient-store word errors at the top, with the design's assertions on | every 1- and 2-bit error corrected and written back, every 3-bit error flagged | 10 and 9 words flipped, every 1- and 2-bit error corrected, logged and written back, every 3-bit error flagged, 24 double errors against the scrub write-back each corrected once, no assertion fired | `make test` (`store_flips`, `store_unc_read`, `cs_double_meets_scrub`) |
 | Delay-line macro word flips in the transform | every flip of a word still to be read fails its verdict | 12 of 12 in the six macro lines, forward and inverse frames, and 4 flips of read or empty words left their passes exact and clean | `make unit-fft` |
 | Single flips of the new voted copies | record unchanged, CNT_TMR counts | 60 classifier control flips and 23 window reader flips, every record and window exact, the copy mismatch raised in exactly the flip cycles | `make unit-class`, `make unit-ring` |
 | Deliberate test bugs caught | all, at most two waived as equivalent | 32 of 32 (30 drawn at first, 2 later for lh_class, and m33 drawn for lh_out when the line of m30 left), none waived | `make mutants` |
@@ -209,20 +211,21 @@ in full.
 
 - The upset campaign misses its 99% target: 99 of 110 amplitude-moving upsets (90.0%) were
   caught and re-run in 2,000 upsets on the RTL before the delay-line word parity, and
-  `upset_campaign` is listed in `dv/tests/known_issues.txt`. No upset lost or repeated a
-  record, and none stopped the record stream. One upset was missed: bit 14 of word 23 of the
-  delay-line macro of the first butterfly of stage pair 0 moved the amplitude of one channel
-  by 0.36% with no retry and no flag (the campaign reported 427%, because its scoring charged
-  a later pass of the same run to this upset, which is now mended). Every delay-line macro
-  word now carries a parity bit checked when it is read, and `make unit-fft` catches every
-  flip of a word still to be read, but the 2,000 upsets have not been run again on this RTL.
-  Ten were flagged "check failed" rather than
-  re-run clean: a fault in a delay line's tracking state, the transform's input counter, the
-  filter's return count or its verdict queue outlived the first run, the re-run failed, and
-  the expiry that followed cut the re-runs in flight, which then carry "check failed" with zero
-  values. Flushing at the first failure would avoid this, at the cost of more re-runs. The
-  test plan lists every upset. The earlier figures (86.5% and 84.9%) were scored with a stop as
-  a miss, before the watchdog existed.
+  `upset_campaign` is listed in `dv/tests/known_issues.txt` for its catch rate alone
+  (`upset_campaign/catch-rate`). A lost, repeated or out-of-order record, any other miss, a
+  scoring error, a crash or a time-out of the test still fails `make test`. No upset lost or
+  repeated a record, and none stopped the record stream. One upset was missed: bit 14 of word
+  23 of the delay-line macro of the first butterfly of stage pair 0 moved the amplitude of one
+  channel by 0.36% with no retry and no flag (the campaign reported 427%, because its scoring
+  charged a later pass of the same run to this upset, which is now mended). Every delay-line
+  macro word now carries a parity bit checked when it is read, and `make unit-fft` catches
+  every flip of a word still to be read, but the 2,000 upsets have not been run again on this
+  RTL. Ten were flagged "check failed" rather than re-run clean: a fault in a delay line's
+  tracking state, the transform's input counter, the filter's return count or its verdict queue
+  outlived the first run, the re-run failed, and the expiry that followed cut the re-runs in
+  flight, which then carry "check failed" with zero values. Flushing at the first failure would
+  avoid this, at the cost of more re-runs. The test plan lists every upset. The earlier figures
+  (86.5% and 84.9%) were scored with a stop as a miss, before the watchdog existed.
 - An upset of the filter's refinement phase register that leaves the first three bins right
   and corrupts only later ones is not caught by the filter's checks. The refinement runs its
   phase one bin ahead of the table read, so `unit-of` flips it during the read of bin 2.
