@@ -21,11 +21,78 @@ are not part of any layout.
 Constraints
 -----------
 
-The clock ``clk_i`` has a period of 15.625 ns (64 MHz). Every other input has an input delay of
-4.0 ns maximum and 0.5 ns minimum, and every output an output delay of 4.0 ns maximum and
-0.5 ns minimum, because each port faces a register of a neighbouring block. The reset input is
-timed like the other inputs because it leaves the top level's synchronizer on the clock. There
-is no timing exception.
+The clock ``clk_i`` has a period of 15.625 ns (64 MHz). The maximum port delays divide every
+path between two blocks into shares that add up to the cycle, so blocks that meet their own
+setup constraints also meet the assembled path if no wire between blocks takes more than
+0.5 ns and the units without a block of their own meet the shares given for them below. A
+block output must be valid 7.0 ns after the clock edge, and a block input may arrive
+7.5 ns after it. The 0.5 ns between them is left to the wire, which also holds the one gate
+that ``lh_top`` places on two of these wires (the pass handshake into ``lh_of`` and the OR of
+two voter flags into ``lh_out``). The ports of the IP are held to the same figures. The reset
+input is timed like the other inputs because it leaves the top level's synchronizer on the
+clock. There is no timing exception.
+
+Some paths pass through a block without a register:
+
+- the store's grant, which ``lh_cstore_arb`` forms from the filter and classifier requests in
+  the same cycle, and which feeds the fetch state of ``lh_class`` and ``lh_of``. The filter's
+  request is itself formed from its flush input and FIFO counts.
+- the flush of ``lh_sched``, which ``lh_ring`` gates into ``pass_ready_o``, ``win_valid_o``
+  and ``stat_valid_o``. ``lh_fft`` then forms ``win_ready_o`` from ``win_valid_i``.
+- ``rec_ready_o`` of ``lh_out``, which ``lh_class`` passes on to ``lh_sched``.
+- the store's ``wr_ready_o``, which ``lh_out`` passes to ``pready_o`` and ``pslverr_o``.
+- the flush inside ``lh_fft`` and ``lh_of``, into the handshakes between the two units.
+
+An output that starts such a path must be valid 5.0 ns after the edge, and the block it passes
+through is given 2.5 ns, so that block's output is valid at 8.0 ns. The store's path is longer,
+and its cycle is split as follows:
+
+- 6.5 ns for ``lh_class`` or ``lh_of`` to present its request and address,
+- 0.5 ns of wire,
+- 4.0 ns from request to grant in ``lh_cstore``,
+- 0.5 ns of wire,
+- 4.125 ns from the grant to the fetch state of ``lh_class`` or ``lh_of``.
+
+The ports that differ from the 7.5 ns and 7.0 ns above are listed below, with the time after
+the clock edge at which each is valid. An output's delay in the SDC is the cycle minus that
+time.
+
+=============  ===================================================  =========  ========
+Block          Ports                                                Direction  Valid at
+=============  ===================================================  =========  ========
+``lh_cstore``  ``rd_req_i``, ``rd_addr_i``, ``cls_req_i``,          in         7.0 ns
+               ``cls_addr_i``
+``lh_cstore``  ``rd_gnt_o``, ``cls_gnt_o``                          out        11.0 ns
+``lh_cstore``  ``wr_ready_o``                                       out        5.0 ns
+``lh_class``   ``cs_req_o``, ``cs_addr_o``                          out        6.5 ns
+``lh_class``   ``cs_gnt_i``                                         in         11.5 ns
+``lh_class``   ``rec_ready_i``                                      in         5.5 ns
+``lh_class``   ``rec_ready_o``                                      out        8.0 ns
+``lh_ring``    ``flush_i``                                          in         5.5 ns
+``lh_ring``    ``pass_ready_o``, ``win_valid_o``, ``stat_valid_o``  out        8.0 ns
+``lh_ring``    ``win_ready_i``                                      in         11.5 ns
+``lh_out``     ``rec_ready_o``                                      out        5.0 ns
+``lh_out``     ``cs_wr_ready_i``                                    in         5.5 ns
+``lh_out``     ``pready_o``, ``pslverr_o``                          out        8.0 ns
+``lh_sched``   ``flush_o``                                          out        5.0 ns
+``lh_sched``   ``pass_ready_i``, ``stat_valid_i``, ``rec_ready_i``  in         8.5 ns
+``lh_of``      ``flush_i``                                          in         5.5 ns
+``lh_of``      ``cs_req_o``, ``cs_addr_o``                          out        6.5 ns
+``lh_of``      ``cs_gnt_i``                                         in         11.5 ns
+``lh_of``      ``pass_valid_i``                                     in         8.5 ns
+``lh_fft``     ``flush_i``                                          in         5.5 ns
+``lh_fft``     ``win_valid_i``                                      in         8.5 ns
+``lh_fft``     ``win_ready_o``                                      out        11.0 ns
+=============  ===================================================  =========  ========
+
+``lh_sched``, ``lh_of`` and ``lh_fft`` have no block of their own yet, so no layout checks
+their rows. The filter's share of the store's path is the tightest of them, because its flush
+input arrives at 5.5 ns and leaves 1.0 ns to ``cs_req_o``. The handshakes between ``lh_fft``
+and ``lh_of`` are not in the table, and they take the same 2.5 ns when those units are laid
+out.
+
+Every port has a minimum delay of 0.5 ns, in and out. These do not add up across a path in
+the same way, so hold between blocks is left to the assembly.
 
 The flow times the slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the
 standard cells, -55 C for the macros). The figures are taken after detailed routing, with

@@ -1,10 +1,46 @@
 create_clock -name clk -period 15.625 [get_ports clk_i]
 
 # PORT DELAYS
-# Every port of a block faces a register of a neighbouring block on the same clock. The reset
-# input is timed like the others because it leaves the top level's synchronizer on the clock.
+# A block output must be valid 7.0 ns after the clock edge, and a block input may arrive 7.5 ns
+# after it, which leaves 0.5 ns for the wire between two blocks. The reset input is timed like
+# the others because it leaves the top level's synchronizer on the clock.
 set inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 4.0 $inputs
+set_input_delay -clock clk -max 7.5 $inputs
 set_input_delay -clock clk -min 0.5 $inputs
-set_output_delay -clock clk -max 4.0 [all_outputs]
+set_output_delay -clock clk -max 8.625 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
+
+# PATHS THROUGH A BLOCK
+# An output that starts a path through another block must be valid at 5.0 ns, so it arrives at
+# 5.5 ns. The block it passes through is given 2.5 ns, so its output is valid at 8.0 ns. lh_fft
+# passes the ring's win_valid_o back as win_ready_o in the same way, so win_ready_i arrives at
+# 11.5 ns.
+#
+# The store's grant is combinational from the filter and classifier requests and feeds the fetch
+# state of lh_of and lh_class in the same cycle. That cycle is split into 6.5 ns for the client to
+# present its request and address, 0.5 ns of wire, 4.0 ns from request to grant in the store,
+# 0.5 ns of wire and 4.125 ns from the grant to the fetch state. lh_of has the client's and the
+# receiver's shares too, but no block of its own yet, so no layout checks them.
+switch [current_design] {
+  lh_cstore {
+    set_input_delay -clock clk -max 7.0 [get_ports {rd_req_i rd_addr_i[*] cls_req_i cls_addr_i[*]}]
+    set_output_delay -clock clk -max 4.625 [get_ports {rd_gnt_o cls_gnt_o}]
+    set_output_delay -clock clk -max 10.625 [get_ports wr_ready_o]
+  }
+  lh_class {
+    set_output_delay -clock clk -max 9.125 [get_ports {cs_req_o cs_addr_o[*]}]
+    set_input_delay -clock clk -max 11.5 [get_ports cs_gnt_i]
+    set_input_delay -clock clk -max 5.5 [get_ports rec_ready_i]
+    set_output_delay -clock clk -max 7.625 [get_ports rec_ready_o]
+  }
+  lh_ring {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 7.625 [get_ports {pass_ready_o win_valid_o stat_valid_o}]
+    set_input_delay -clock clk -max 11.5 [get_ports win_ready_i]
+  }
+  lh_out {
+    set_output_delay -clock clk -max 10.625 [get_ports rec_ready_o]
+    set_input_delay -clock clk -max 5.5 [get_ports cs_wr_ready_i]
+    set_output_delay -clock clk -max 7.625 [get_ports {pready_o pslverr_o}]
+  }
+}
