@@ -119,21 +119,26 @@ Results
 -------
 
 Cells are the standard cells of the routed block without fill cells, and the area is the
-die area with the macros. Slack is in ns.
+die area with the macros. Area is in mm2 and slack in ns.
 
-No block has finished the flow yet, so the table holds no figure. ``lh_class`` and
-``lh_front`` were stopped in detailed routing after about two and a half hours, two flow runs
-at a time on a machine loaded well beyond its eight cores. The other blocks were not started.
+``lh_cstore`` and ``lh_class`` have finished the flow and meet every target. The worst setup
+path of each at the slow corner is on the store's request and grant. In ``lh_cstore`` it runs
+from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's 4.0 ns share, and in
+``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of slack. ``lh_front``
+was stopped in detailed routing after about two and a half hours, two flow runs at a time on a
+machine loaded well beyond its eight cores, under earlier constraints that gave every port
+4.0 ns of input and output delay, and it has not finished with the present ones. ``lh_ring``
+and ``lh_out`` have been taken to the floorplan only.
 
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
-Block          Cells         Area  Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
-``lh_front``   stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_front``
-``lh_class``   stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_class``
-``lh_cstore``  not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_cstore``
-``lh_ring``    not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_ring``
-``lh_out``     not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_out``
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
+=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
+Block          Cells         Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
+=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
+``lh_front``   stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_front``
+``lh_class``   19,581        0.740  +1.206      +0.356     +2.096      +0.193     0    ``make pnr-lh_class``
+``lh_cstore``  17,168        8.761  +1.130      +0.212     +2.829      +0.132     0    ``make pnr-lh_cstore``
+``lh_ring``    not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring``
+``lh_out``     not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_out``
+=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
 
 The submodules of ``lh_sched``, ``lh_fft`` and ``lh_of`` have no make target yet. Two parts of
 these units lie outside every submodule and need a block of their own: the result slots of
