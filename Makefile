@@ -22,6 +22,8 @@ VFLAGS := --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-
 
 UNITS := front ring sched fft of cstore out class
 PNR_BLOCKS := lh_front lh_class lh_out lh_cstore lh_ring
+PNR_BLOCKS_R := lh_out lh_cstore lh_ring
+PNR_RUNS := $(PNR_BLOCKS) $(addsuffix _r,$(PNR_BLOCKS_R))
 VARIANTS := c r
 
 unit_dirs = $(if $(filter bch,$(1)),rtl/cstore/bch,$(if $(filter energy,$(1)),rtl/fft/energy,$(if $(filter cstore,$(1)),rtl/cstore/bch) $(if $(filter fft,$(1)),rtl/fft/energy) rtl/$(1)))
@@ -29,7 +31,7 @@ unit_sources = $(shell sed 's/^+incdir+.*//' rtl/lh_common.f) \
                $(foreach d,$(call unit_dirs,$(1)),$(wildcard $(d)/*_pkg.sv)) \
                $(foreach d,$(call unit_dirs,$(1)),$(filter-out %_pkg.sv,$(wildcard $(d)/*.sv)))
 
-.PHONY: all lint test elab accept synth pnr $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-flow-,$(PNR_BLOCKS)) gate formal formal-sim coverage test-units test-model $(addprefix unit-,$(sort $(UNITS) bch energy class))
+.PHONY: all lint test elab accept synth pnr $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-flow-,$(PNR_RUNS)) gate formal formal-sim coverage test-units test-model $(addprefix unit-,$(sort $(UNITS) bch energy class))
 all: lint test elab
 
 # LINT
@@ -50,14 +52,16 @@ synth:
 	@for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || exit 1; done
 
 # LAYOUT
-# Each block runs the OpenROAD flow on its own, so make -j2 pnr runs two at a time.
-pnr: $(addprefix pnr-flow-,$(PNR_BLOCKS))
-	@$(PYTHON) pnr/figures.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+# Each block runs the OpenROAD flow on its own, so make -j2 pnr runs two at a time. The blocks
+# whose logic differs in Linhares-PSD-R are built a second time as in -R, under their name with
+# _r appended.
+pnr: $(addprefix pnr-flow-,$(PNR_RUNS))
+	@$(PYTHON) pnr/figures.py $(abspath $(BUILD))/pnr $(PNR_RUNS)
 
-$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: pnr-flow-%
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-flow-%
 	@$(PYTHON) pnr/figures.py $(abspath $(BUILD))/pnr $*
 
-$(addprefix pnr-flow-,$(PNR_BLOCKS)): pnr-flow-%:
+$(addprefix pnr-flow-,$(PNR_RUNS)): pnr-flow-%:
 	@BUILD=$(abspath $(BUILD)) pnr/run.sh $*
 
 # GATE-LEVEL TESTS

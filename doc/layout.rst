@@ -3,10 +3,11 @@ Layout
 
 The layout of Linhares-PSD is built block by block with the stock OpenROAD flow on the IHP
 SG13G2 PDK and its SRAM macros. Every block is built from ``pnr/config.mk`` and
-``pnr/constraint.sdc`` as it is instantiated in Linhares-PSD-C, and ``make pnr`` runs the flow
-for each block and then ``pnr/figures.py``, which prints the figures from the flow's reports and
-fails when a report or a figure is missing or a block misses a target. ``make pnr-lh_class``
-builds one block, and ``make -j2 pnr`` builds two at a time.
+``pnr/constraint.sdc`` as it is instantiated in Linhares-PSD-C, and a block whose logic differs
+in Linhares-PSD-R is built a second time as in -R. ``make pnr`` runs the flow for each block and
+then ``pnr/figures.py``, which prints the figures from the flow's reports and fails when a
+report or a figure is missing or a block misses a target. ``make pnr-lh_class`` builds one
+block, ``make pnr-lh_ring_r`` builds the -R ring, and ``make -j2 pnr`` builds two at a time.
 
 Blocks
 ------
@@ -17,6 +18,20 @@ under about 60,000 cells is laid out whole: ``lh_front``, ``lh_ring``, ``lh_csto
 (361,450) are to be laid out by their submodules, each under about 60,000 cells, with every SRAM
 macro of the unit placed. A block's ports are its own module ports, so the wires between blocks
 are not part of any layout.
+
+The ``Variant`` parameter changes the logic of four units:
+
+- ``lh_ring`` has the raw readout of the ring buffers in -R only.
+- ``lh_out`` has the raw record formatter and the selection registers (``RAW_SEL``,
+  ``RAW_AMP_MIN`` and ``RAW_CHI2_MAX``) in -R only, and the classifier control in -C only.
+- ``lh_cstore`` grants the classifier's reads and holds in -C only, and in -R its scrubber walks
+  the twelve channel sets and skips the classifier set.
+- ``lh_sched`` adds the raw readout to the admission charge in -R only (``lh_sched_admit``).
+
+``lh_ring``, ``lh_out`` and ``lh_cstore`` are therefore built in both variants. The -R run is
+flow variant ``r`` of the block, selected in ``pnr/config.mk``, and its make targets carry
+``_r`` after the block name. ``lh_front`` is the same in both variants and ``lh_class`` exists in
+-C only, so they are built once. ``lh_sched`` is not laid out in either variant yet.
 
 Constraints
 -----------
@@ -56,17 +71,22 @@ die area with the macros. Slack is in ns.
 
 No block has finished the flow yet, so the table holds no figure. ``lh_class`` and
 ``lh_front`` were stopped in detailed routing after about two and a half hours, two flow runs
-at a time on a machine loaded well beyond its eight cores. The other blocks were not started.
+at a time on a machine loaded well beyond its eight cores. The -R runs of ``lh_ring`` and
+``lh_out`` were started together on two cores each and had not finished when the table was
+written. The other blocks were not started.
 
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
-Block          Cells         Area  Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
-``lh_front``   stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_front``
-``lh_class``   stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_class``
-``lh_cstore``  not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_cstore``
-``lh_ring``    not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_ring``
-``lh_out``     not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_out``
-=============  ============  ====  ==========  =========  ==========  =========  ===  ========================
+=============  =======  ============  ====  ==========  =========  ==========  =========  ===  ==========================
+Block          Variant  Cells         Area  Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
+=============  =======  ============  ====  ==========  =========  ==========  =========  ===  ==========================
+``lh_front``   both     stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_front``
+``lh_class``   -C       stopped       \-    \-          \-         \-          \-         \-   ``make pnr-lh_class``
+``lh_cstore``  -C       not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_cstore``
+``lh_cstore``  -R       not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_cstore_r``
+``lh_ring``    -C       not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_ring``
+``lh_ring``    -R       not finished  \-    \-          \-         \-          \-         \-   ``make pnr-lh_ring_r``
+``lh_out``     -C       not run       \-    \-          \-         \-          \-         \-   ``make pnr-lh_out``
+``lh_out``     -R       not finished  \-    \-          \-         \-          \-         \-   ``make pnr-lh_out_r``
+=============  =======  ============  ====  ==========  =========  ==========  =========  ===  ==========================
 
 The submodules of ``lh_sched``, ``lh_fft`` and ``lh_of`` have no make target yet. Two parts of
 these units lie outside every submodule and need a block of their own: the result slots of

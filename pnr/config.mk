@@ -1,19 +1,25 @@
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 
+# BUILD VARIANT
+# Flow variant r builds a block as it is instantiated in Linhares-PSD-R, and every other flow
+# variant as in Linhares-PSD-C.
+LH_VARIANT = $(if $(filter r,$(FLOW_VARIANT)),r,c)
+LH_VARIANT_BLOCKS = lh_ring lh_sched lh_cstore lh_out
+ifneq ($(filter $(LH_VARIANT_BLOCKS),$(DESIGN_NAME)),)
+export VERILOG_TOP_PARAMS = Variant lh_pkg::Variant$(if $(filter r,$(LH_VARIANT)),R,C)
+else ifeq ($(LH_VARIANT),r)
+$(error $(DESIGN_NAME) is the same in both variants and has no flow variant r)
+endif
+
 # SOURCES
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(shell sed -n 's@^\(rtl/.*\.sv\)$$@$(LH_ROOT)/\1@p' $(LH_ROOT)/rtl/lh_psd_c.f)
+export VERILOG_FILES = $(shell sed -n 's@^\(rtl/.*\.sv\)$$@$(LH_ROOT)/\1@p' $(LH_ROOT)/rtl/lh_psd_$(LH_VARIANT).f)
 export VERILOG_FILES += $(LH_ROOT)/rtl/prim/lh_sram_1p_tiles.sv $(LH_ROOT)/rtl/prim/lh_sram_2p_tiles.sv
 export VERILOG_INCLUDE_DIRS = $(LH_ROOT)/rtl/include
 export VERILOG_DEFINES = -D LH_SRAM_MACROS
 export SDC_FILE = $(LH_ROOT)/pnr/constraint.sdc
-
-# Every block is built as it is instantiated in Linhares-PSD-C.
-ifneq ($(filter lh_ring lh_sched lh_cstore lh_out,$(DESIGN_NAME)),)
-export VERILOG_TOP_PARAMS = Variant lh_pkg::VariantC
-endif
 
 # SRAM MACROS
 include $(LH_ROOT)/syn/sram.mk

@@ -9,16 +9,18 @@ KEYS = ["cells", "macros", "die_mm2", "unrouted", "unpowered_VDD", "unpowered_VS
     f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
 
 
-def figures(work, block):
-    reports = work / "reports" / PLATFORM / block / "base"
-    logs = work / "logs" / PLATFORM / block / "base"
+def figures(work, run):
+    # A run named after a block with _r appended is flow variant r of that block.
+    block, variant = (run[:-2], "r") if run.endswith("_r") else (run, "base")
+    reports = work / "reports" / PLATFORM / block / variant
+    logs = work / "logs" / PLATFORM / block / variant
     values = {}
     for line in (reports / "6_pnr.rpt").read_text().splitlines():
         key, value = line.split()
         values[key] = float(value)
     missing = [key for key in KEYS if key not in values]
     if missing:
-        raise ValueError(f"{block}: {', '.join(missing)} missing from 6_pnr.rpt")
+        raise ValueError(f"{run}: {', '.join(missing)} missing from 6_pnr.rpt")
     metrics = json.loads((logs / "5_2_route.json").read_text())
     values["drc"] = int(metrics["detailedroute__route__drc_errors"])
     return values
