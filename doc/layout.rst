@@ -56,6 +56,11 @@ Flow settings
 - The macros are placed by the flow's macro placer. Their VDD!, VDDARRAY! and VSS! pins on
   Metal4 are joined by Metal5 stripes at a 20 um pitch, because VDD! only covers the
   macro's periphery band, and the stripes meet the TopMetal1 and TopMetal2 grid.
+- In ``lh_ring`` the macro placer keeps 200 um between macro rows, and cells may be placed up
+  to 10 um from a macro. The 350 signal pins of a ring macro are on one edge, and 208 of them
+  are tied off. With the platform's 40 um halo the macros were stacked 80 um apart with
+  that edge facing the next macro, so the tie cells were placed outside the closed channels. The
+  global router detoured their nets and overflowed after hold repair.
 - The rows are filled with fill cells alone, because decap cells break rule M1.b of the PDK's
   KLayout deck.
 

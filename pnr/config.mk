@@ -38,6 +38,17 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export PDN_TCL = $(LH_ROOT)/pnr/pdn.tcl
 
+# The 350 signal pins of a ring macro are on one edge, and 208 of them are tied off. With
+# the platform's 40 um halo the macro placer stacked the macros 80 um apart with that edge facing
+# the next macro, so the tie cells and drivers were placed outside the closed channel. The global
+# router detoured their nets (slews up to 14 ns, and a hold slack of -9 ns at a macro clock pin)
+# and overflowed after hold repair. The rows are set 200 um apart, and the placement blockage is
+# narrowed to 10 um so that cells can be placed next to the pins.
+ifeq ($(DESIGN_NAME),lh_ring)
+export MACRO_PLACE_HALO = 40 100
+export MACRO_BLOCKAGE_HALO = 10
+endif
+
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
