@@ -77,8 +77,18 @@ die area with the macros. Slack is in ns.
 No block has finished the flow yet, so the table holds no figure. ``lh_class`` and
 ``lh_front`` were stopped in detailed routing after about two and a half hours, two flow runs
 at a time on a machine loaded well beyond its eight cores. The -R runs of ``lh_ring`` and
-``lh_out`` were started together on two cores each and had not finished when the table was
-written. The other blocks were not started.
+``lh_out`` were started together on two cores each, on a machine loaded to about twice its
+cores, and were in detailed routing when the table was written:
+
+- ``lh_ring`` -R passed global routing with setup and hold repaired, after the macro spacing
+  above. Its first detailed-routing pass ended with 53,119 violations, most of them Metal2
+  shorts and spacing.
+- ``lh_out`` -R passed global routing with no overflow and with setup and hold repaired. Its
+  first detailed-routing pass ended with 106,669 violations, most of them Metal2 shorts and
+  spacing, and 90% of the second pass left 82,707.
+
+The -C runs of ``lh_cstore``, ``lh_ring`` and ``lh_out`` and the -R run of ``lh_cstore`` were
+not started.
 
 =============  =======  ============  ====  ==========  =========  ==========  =========  ===  ==========================
 Block          Variant  Cells         Area  Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
