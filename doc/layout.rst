@@ -82,10 +82,10 @@ cores, and were in detailed routing when the table was written:
 
 - ``lh_ring`` -R passed global routing with setup and hold repaired, after the macro spacing
   above. Its first detailed-routing pass ended with 53,119 violations, most of them Metal2
-  shorts and spacing.
+  shorts and spacing, and 80% of the second pass left 37,850.
 - ``lh_out`` -R passed global routing with no overflow and with setup and hold repaired. Its
-  first detailed-routing pass ended with 106,669 violations, most of them Metal2 shorts and
-  spacing, and 90% of the second pass left 82,707.
+  detailed-routing passes ended with 106,669 and 74,135 violations, most of them Metal2 shorts
+  and spacing, and 40% of the third pass left 72,656, so the router is not converging.
 
 The -C runs of ``lh_cstore``, ``lh_ring`` and ``lh_out`` and the -R run of ``lh_cstore`` were
 not started.
