@@ -3,10 +3,11 @@ Layout
 
 The layout of Linhares-PSD is built block by block with the stock OpenROAD flow on the IHP
 SG13G2 PDK and its SRAM macros. Every block is built from ``pnr/config.mk`` and
-``pnr/constraint.sdc`` as it is instantiated in Linhares-PSD-C, and ``make pnr`` runs the flow
-for each block and then ``pnr/figures.py``, which prints the figures from the flow's reports and
-fails when a report or a figure is missing or a block misses a target. ``make pnr-lh_class``
-builds one block, and ``make -j2 pnr`` builds two at a time.
+``pnr/constraint.sdc`` as it is instantiated in Linhares-PSD-C, and a block whose logic differs
+in Linhares-PSD-R is built a second time as in -R. ``make pnr`` runs the flow for each block and
+then ``pnr/figures.py``, which prints the figures from the flow's reports and fails when a
+report or a figure is missing or a block misses a target. ``make pnr-lh_class`` builds one
+block, ``make pnr-lh_ring_r`` builds the -R ring, and ``make -j2 pnr`` builds two at a time.
 
 Blocks
 ------
@@ -17,6 +18,20 @@ under about 60,000 cells is laid out whole: ``lh_front``, ``lh_ring``, ``lh_csto
 (361,450) are to be laid out by their submodules, each under about 60,000 cells, with every SRAM
 macro of the unit placed. A block's ports are its own module ports, so the wires between blocks
 are not part of any layout.
+
+The ``Variant`` parameter changes the logic of four units:
+
+- ``lh_ring`` has the raw readout of the ring buffers in -R only.
+- ``lh_out`` has the raw record formatter and the selection registers (``RAW_SEL``,
+  ``RAW_AMP_MIN`` and ``RAW_CHI2_MAX``) in -R only, and the classifier control in -C only.
+- ``lh_cstore`` grants the classifier's reads and holds in -C only, and in -R its scrubber walks
+  the twelve channel sets and skips the classifier set.
+- ``lh_sched`` adds the raw readout to the admission charge in -R only (``lh_sched_admit``).
+
+``lh_ring``, ``lh_out`` and ``lh_cstore`` are therefore built in both variants. The -R run is
+flow variant ``r`` of the block, selected in ``pnr/config.mk``, and its make targets carry
+``_r`` after the block name. ``lh_front`` is the same in both variants and ``lh_class`` exists in
+-C only, so they are built once. ``lh_sched`` is not laid out in either variant yet.
 
 Constraints
 -----------
@@ -108,6 +123,11 @@ Flow settings
 - The macros are placed by the flow's macro placer. Their VDD!, VDDARRAY! and VSS! pins on
   Metal4 are joined by Metal5 stripes at a 20 um pitch, because VDD! only covers the
   macro's periphery band, and the stripes meet the TopMetal1 and TopMetal2 grid.
+- In ``lh_ring`` the macro placer keeps 200 um between macro rows, and cells may be placed up
+  to 10 um from a macro. The 350 signal pins of a ring macro are on one edge, and 208 of them
+  are tied off. With the platform's 40 um halo the macros were stacked 80 um apart with
+  that edge facing the next macro, so the tie cells were placed outside the closed channels. The
+  global router detoured their nets and overflowed after hold repair.
 - The rows are filled with fill cells alone, because decap cells break rule M1.b of the PDK's
   KLayout deck.
 
@@ -121,24 +141,40 @@ Results
 Cells are the standard cells of the routed block without fill cells, and the area is the
 die area with the macros. Area is in mm2 and slack in ns.
 
-``lh_cstore`` and ``lh_class`` have finished the flow and meet every target. The worst setup
-path of each at the slow corner is on the store's request and grant. In ``lh_cstore`` it runs
-from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's 4.0 ns share, and in
-``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of slack. ``lh_front``
-was stopped in detailed routing after about two and a half hours, two flow runs at a time on a
-machine loaded well beyond its eight cores, under earlier constraints that gave every port
-4.0 ns of input and output delay, and it has not finished with the present ones. ``lh_ring``
-and ``lh_out`` have been taken to the floorplan only.
+``lh_cstore`` and ``lh_class`` have finished the flow under the constraints above and meet
+every target. The worst setup path of each at the slow corner is on the store's request and
+grant. In ``lh_cstore`` it runs from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the
+store's 4.0 ns share, and in ``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with
+1.21 ns of slack.
 
-=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
-Block          Cells         Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
-=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
-``lh_front``   stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_front``
-``lh_class``   19,581        0.740  +1.206      +0.356     +2.096      +0.193     0    ``make pnr-lh_class``
-``lh_cstore``  17,168        8.761  +1.130      +0.212     +2.829      +0.132     0    ``make pnr-lh_cstore``
-``lh_ring``    not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring``
-``lh_out``     not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_out``
-=============  ============  =====  ==========  =========  ==========  =========  ===  ========================
+The other blocks have no figures. ``lh_front`` was stopped in detailed routing after about two
+and a half hours, two flow runs at a time on a machine loaded well beyond its eight cores,
+under earlier constraints that gave every port 4.0 ns of input and output delay. The -R runs
+of ``lh_ring`` and ``lh_out`` were made under those earlier constraints too, on two cores each
+of a machine loaded to about twice its cores, and were stopped in detailed routing:
+
+- ``lh_ring`` -R passed global routing with setup and hold repaired, after the macro spacing
+  above. Its first detailed-routing pass ended with 53,119 violations, most of them Metal2
+  shorts and spacing, and 80% of the second pass left 37,850.
+- ``lh_out`` -R passed global routing with no overflow and with setup and hold repaired. Its
+  detailed-routing passes ended with 106,669 and 74,135 violations, most of them Metal2 shorts
+  and spacing, and 40% of the third pass left 72,656, so the router was not converging.
+
+The -C runs of ``lh_ring`` and ``lh_out`` were taken to the floorplan only, and the -R run of
+``lh_cstore`` was not started.
+
+=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
+Block          Variant  Cells         Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
+=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
+``lh_front``   both     stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_front``
+``lh_class``   -C       19,581        0.740  +1.206      +0.356     +2.096      +0.193     0    ``make pnr-lh_class``
+``lh_cstore``  -C       17,168        8.761  +1.130      +0.212     +2.829      +0.132     0    ``make pnr-lh_cstore``
+``lh_cstore``  -R       not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_cstore_r``
+``lh_ring``    -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring``
+``lh_ring``    -R       stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring_r``
+``lh_out``     -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_out``
+``lh_out``     -R       stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_out_r``
+=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
 
 The submodules of ``lh_sched``, ``lh_fft`` and ``lh_of`` have no make target yet. Two parts of
 these units lie outside every submodule and need a block of their own: the result slots of

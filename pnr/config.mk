@@ -1,19 +1,25 @@
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 
+# BUILD VARIANT
+# Flow variant r builds a block as it is instantiated in Linhares-PSD-R, and every other flow
+# variant as in Linhares-PSD-C.
+LH_VARIANT = $(if $(filter r,$(FLOW_VARIANT)),r,c)
+LH_VARIANT_BLOCKS = lh_ring lh_sched lh_cstore lh_out
+ifneq ($(filter $(LH_VARIANT_BLOCKS),$(DESIGN_NAME)),)
+export VERILOG_TOP_PARAMS = Variant lh_pkg::Variant$(if $(filter r,$(LH_VARIANT)),R,C)
+else ifeq ($(LH_VARIANT),r)
+$(error $(DESIGN_NAME) is the same in both variants and has no flow variant r)
+endif
+
 # SOURCES
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(shell sed -n 's@^\(rtl/.*\.sv\)$$@$(LH_ROOT)/\1@p' $(LH_ROOT)/rtl/lh_psd_c.f)
+export VERILOG_FILES = $(shell sed -n 's@^\(rtl/.*\.sv\)$$@$(LH_ROOT)/\1@p' $(LH_ROOT)/rtl/lh_psd_$(LH_VARIANT).f)
 export VERILOG_FILES += $(LH_ROOT)/rtl/prim/lh_sram_1p_tiles.sv $(LH_ROOT)/rtl/prim/lh_sram_2p_tiles.sv
 export VERILOG_INCLUDE_DIRS = $(LH_ROOT)/rtl/include
 export VERILOG_DEFINES = -D LH_SRAM_MACROS
 export SDC_FILE = $(LH_ROOT)/pnr/constraint.sdc
-
-# Every block is built as it is instantiated in Linhares-PSD-C.
-ifneq ($(filter lh_ring lh_sched lh_cstore lh_out,$(DESIGN_NAME)),)
-export VERILOG_TOP_PARAMS = Variant lh_pkg::VariantC
-endif
 
 # SRAM MACROS
 include $(LH_ROOT)/syn/sram.mk
@@ -31,6 +37,17 @@ export REMOVE_ABC_BUFFERS = 1
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export PDN_TCL = $(LH_ROOT)/pnr/pdn.tcl
+
+# The 350 signal pins of a ring macro are on one edge, and 208 of them are tied off. With
+# the platform's 40 um halo the macro placer stacked the macros 80 um apart with that edge facing
+# the next macro, so the tie cells and drivers were placed outside the closed channel. The global
+# router detoured their nets (slews up to 14 ns, and a hold slack of -9 ns at a macro clock pin)
+# and overflowed after hold repair. The rows are set 200 um apart, and the placement blockage is
+# narrowed to 10 um so that cells can be placed next to the pins.
+ifeq ($(DESIGN_NAME),lh_ring)
+export MACRO_PLACE_HALO = 40 100
+export MACRO_BLOCKAGE_HALO = 10
+endif
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
