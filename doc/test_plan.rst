@@ -964,10 +964,11 @@ without the counters and 168.6 s with them. An earlier pair, run one after the o
 ``make -j 2 coverage`` merged the ten unit targets and seven top-level tests, all of which
 passed, and every row met the target. 67 of the 68 cover points were hit, and
 ``CoverApbWaitState`` (a CS_WDATA_HI write that waits for the store) was not. The ``reload``
-test hits it 8,671 times and joined the set. The table below is from that first run. On the
-final RTL, in the CI run of ``make coverage`` with ``reload`` added, the total was 4,901 of
-4,934 lines (99.3%) and 1,399 of 1,410 branches (99.2%), with ``class`` at 345 of 354 lines
-(97.5%) and 136 of 138 branches, and 68 of 68 cover points hit.
+test hits it 8,671 times and joined the set. The table below is from that first run. The CI
+run of ``make coverage`` on the present RTL and exclusions, with ``reload`` in the set, gave
+4,906 of 4,939 lines (99.3%) and 1,399 of 1,410 branches (99.2%), with ``class`` at 345 of 354
+lines (97.5%) and 136 of 138 branches, and 68 of 68 cover points hit. The clear branch of
+``lh_fifo`` is hit in the ring, filter, transform and classifier unit tests.
 
 .. list-table::
    :header-rows: 1

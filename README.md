@@ -133,7 +133,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Watchdog stops at 500 events/s | every trigger one record, the affected events re-run or flagged as specified | 7 datapath stops, a window reader stop, a classifier stop, and flips of a voted copy of the window reader's read position and of the formatter state: every record equal to the model told how each pass ended, 6 expiries, CNT_TMR 2 | `make test` (`wd_stops`) |
 | Coefficient fetch upsets at the top | caught | 8 of 8 caught, 4 of them through a watchdog expiry | `make test` (`coef_fetch_upsets`) |
 | Formal proofs | every proof passes and fails on its deliberate fault | 13 of 13 proofs pass (FIFO at two depths, store arbiter at two bounds, event queue to depth 13, pass ids to depth 20, four watchdog properties, record formatter unbounded and to depth 12, output stage unbounded), 23 of 23 faults fail, in 10 min on a loaded machine | `make formal` |
-| Line and branch coverage | 90% of lines and of branches | 99.3% of lines (4,901 of 4,934) and 99.2% of branches (1,399 of 1,410, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
+| Line and branch coverage | 90% of lines and of branches | 99.3% of lines (4,906 of 4,939) and 99.2% of branches (1,399 of 1,410, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
 | Synthesized size with SRAM macros | none | -C: 1,007,219 cells (487,445 of them buffers inserted by synthesis), 58,545 flops, 20.95 mm2. -R: 1,014,448 cells (493,234 buffers), 57,392 flops, 20.92 mm2 | `make synth` |
 | Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | lh_cstore (-C): 17,168 cells, setup +1.130 / +2.829 ns and hold +0.212 / +0.132 ns (slow / fast), 0 DRC. lh_class: 19,581 cells, setup +1.206 / +2.096 ns and hold +0.356 / +0.193 ns, 0 DRC. No other block has finished (Known issues) | `make pnr-lh_cstore`, `make pnr-lh_class` |
 | Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C -5.144 ns (3,127 failing endpoints), -R -6.046 ns (2,682). Every unit's worst path starts at the datapath watchdog's flush count. Before the watchdog and this round's fixes: -C -2.250 ns, -R -1.634 ns | `make synth` |
@@ -340,9 +340,8 @@ in full.
 - The record formatter and the output stage are proved separately, with the CRC word left
   free. `lh_out` as a whole, its 8-word FIFO inside it and the -R raw readout are covered by
   simulation only, and the records keep their shipped lengths (54 and 7 words) in the proofs.
-- CI aims at half an hour and took 52 minutes on 8 cores: `make test` and `make coverage`
-  51 minutes (of which four top-level builds with LTO took 10 to 16 minutes each beside the
-  other groups, and the top-level tests 25 minutes), and the mutants and `make formal`
-  50 minutes.
+- CI aims at half an hour and took 44 minutes on 8 cores that were also running two block
+  layouts: `make test` and `make coverage` 43 minutes (the top-level tests 20 minutes), and the
+  mutants and `make formal` 42 minutes.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
