@@ -141,11 +141,13 @@ Results
 Cells are the standard cells of the routed block without fill cells, and the area is the
 die area with the macros. Area is in mm2 and slack in ns.
 
-``lh_cstore`` and ``lh_class`` have finished the flow under the constraints above and meet
-every target. The worst setup path of each at the slow corner is on the store's request and
-grant. In ``lh_cstore`` it runs from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the
-store's 4.0 ns share, and in ``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with
-1.21 ns of slack.
+``lh_cstore`` in both variants and ``lh_class`` have finished the flow under the constraints
+above and meet every target. The worst setup path of ``lh_cstore`` -C and of ``lh_class`` at
+the slow corner is on the store's request and grant. In ``lh_cstore`` -C it runs from
+``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's 4.0 ns share, and in
+``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of slack. In
+``lh_cstore`` -R it runs from the write buffer's count to ``wr_ready_o``, whose share is
+5.0 ns, with 0.475 ns of slack.
 
 The other blocks have no figures. ``lh_front`` was stopped in detailed routing after about two
 and a half hours, two flow runs at a time on a machine loaded well beyond its eight cores,
@@ -160,8 +162,10 @@ of a machine loaded to about twice its cores, and were stopped in detailed routi
   detailed-routing passes ended with 106,669 and 74,135 violations, most of them Metal2 shorts
   and spacing, and 40% of the third pass left 72,656, so the router was not converging.
 
-The -C runs of ``lh_ring`` and ``lh_out`` were taken to the floorplan only, and the -R run of
-``lh_cstore`` was not started.
+A second -R run of ``lh_ring``, under the present constraints and macro spacing and on a quiet
+machine, passed global routing and was stopped early in its second detailed-routing pass, after
+the first ended with 48,949 violations. The -C runs of ``lh_ring`` and ``lh_out`` were taken to
+the floorplan only.
 
 =============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
 Block          Variant  Cells         Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
@@ -169,7 +173,7 @@ Block          Variant  Cells         Area   Setup slow  Hold slow  Setup fast  
 ``lh_front``   both     stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_front``
 ``lh_class``   -C       19,581        0.740  +1.206      +0.356     +2.096      +0.193     0    ``make pnr-lh_class``
 ``lh_cstore``  -C       17,168        8.761  +1.130      +0.212     +2.829      +0.132     0    ``make pnr-lh_cstore``
-``lh_cstore``  -R       not run       \-     \-          \-         \-          \-         \-   ``make pnr-lh_cstore_r``
+``lh_cstore``  -R       17,203        8.758  +0.475      +0.103     +2.773      +0.101     0    ``make pnr-lh_cstore_r``
 ``lh_ring``    -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring``
 ``lh_ring``    -R       stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring_r``
 ``lh_out``     -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_out``

@@ -135,7 +135,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Formal proofs | every proof passes and fails on its deliberate fault | 13 of 13 proofs pass (FIFO at two depths, store arbiter at two bounds, event queue to depth 13, pass ids to depth 20, four watchdog properties, record formatter unbounded and to depth 12, output stage unbounded), 23 of 23 faults fail, in 10 min on a loaded machine | `make formal` |
 | Line and branch coverage | 90% of lines and of branches | 99.3% of lines (4,906 of 4,939) and 99.2% of branches (1,399 of 1,410, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
 | Synthesized size with SRAM macros | none | -C: 1,007,219 cells (487,445 of them buffers inserted by synthesis), 58,545 flops, 20.95 mm2. -R: 1,014,448 cells (493,234 buffers), 57,392 flops, 20.92 mm2 | `make synth` |
-| Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | lh_cstore (-C): 17,168 cells, setup +1.130 / +2.829 ns and hold +0.212 / +0.132 ns (slow / fast), 0 DRC. lh_class: 19,581 cells, setup +1.206 / +2.096 ns and hold +0.356 / +0.193 ns, 0 DRC. No other block has finished (Known issues) | `make pnr-lh_cstore`, `make pnr-lh_class` |
+| Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | lh_cstore -C: 17,168 cells, setup +1.130 / +2.829 ns and hold +0.212 / +0.132 ns (slow / fast), 0 DRC. lh_cstore -R: 17,203 cells, setup +0.475 / +2.773 ns and hold +0.103 / +0.101 ns, 0 DRC. lh_class: 19,581 cells, setup +1.206 / +2.096 ns and hold +0.356 / +0.193 ns, 0 DRC. No other block has finished (Known issues) | `make pnr-lh_cstore`, `make pnr-lh_cstore_r`, `make pnr-lh_class` |
 | Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C -5.144 ns (3,127 failing endpoints), -R -6.046 ns (2,682). Every unit's worst path starts at the datapath watchdog's flush count. Before the watchdog and this round's fixes: -C -2.250 ns, -R -1.634 ns | `make synth` |
 
 The size of each unit in -C, from the synthesis step of `make synth` (totals include the 40
@@ -310,19 +310,21 @@ in full.
 - The bounded proofs reach depth 13 (event queue) and 20 (pass ids), so a full queue is
   covered by simulation only. A fault that moves the watchdog's expiry cycle needs more than
   8,192 cycles from reset, and its proof ends undecided rather than failing.
-- `make pnr` has not been run in full. `make pnr-lh_cstore` and `make pnr-lh_class` finished
-  and meet every target. lh_front was stopped in detailed routing on a loaded machine, under
-  earlier constraints that gave every port 4.0 ns. The -R runs of lh_ring and lh_out, also
-  under those earlier constraints, were stopped in detailed routing: lh_ring -R after its macro
-  rows were spaced to fix a global-routing overflow, with 37,850 violations left late in its
-  second pass, and lh_out -R with 72,656 violations in its third pass and not converging,
-  mostly Metal2 shorts and spacing. lh_ring and lh_out in -C were taken to the floorplan only,
-  and lh_cstore in -R was not started. So the raw readout of the ring, the raw record formatter
-  and the selection registers of -R have no finished layout. lh_sched, whose admission differs
-  in -R, is not laid out in either variant, nor are the lh_fft and lh_of submodule blocks. They
-  have no target yet: the scheduler's result slots and the filter's macro and peak queue sit
-  outside every submodule, and the five stage pairs differ only by a parameter. KLayout DRC is
-  not run, only the router's DRC count is checked.
+- `make pnr` has not been run in full. `make pnr-lh_cstore`, `make pnr-lh_cstore_r` and
+  `make pnr-lh_class` finished and meet every target. lh_front was stopped in detailed routing
+  on a loaded machine, under earlier constraints that gave every port 4.0 ns. The -R runs of
+  lh_ring and lh_out, also under those earlier constraints, were stopped in detailed routing:
+  lh_ring -R after its macro rows were spaced to fix a global-routing overflow, with 37,850
+  violations left late in its second pass, and lh_out -R with 72,656 violations in its third
+  pass and not converging, mostly Metal2 shorts and spacing. A second lh_ring -R run under the
+  present constraints, on a quiet machine, was stopped early in its second detailed-routing
+  pass, after the first ended with 48,949 violations. lh_ring and lh_out in -C were taken to
+  the floorplan only. So the raw readout of the ring, the raw record formatter and the
+  selection registers of -R have no finished layout. lh_sched, whose admission differs in -R,
+  is not laid out in either variant, nor are the lh_fft and lh_of submodule blocks. They have
+  no target yet: the scheduler's result slots and the filter's macro and peak queue sit outside
+  every submodule, and the five stage pairs differ only by a parameter. KLayout DRC is not run,
+  only the router's DRC count is checked.
 - The block constraints budget the paths between blocks for setup only (`doc/layout.rst`,
   Constraints). The shares of lh_sched, lh_of and lh_fft are not checked by any layout, because
   those units have no block yet, and the filter's share leaves 1.0 ns from its flush input to
