@@ -49,7 +49,8 @@ elab:
 
 # SYNTHESIS
 synth:
-	@for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || exit 1; done
+	@failed=0; for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || failed=1; done; \
+	  exit $$failed
 
 # LAYOUT
 # Each block runs the OpenROAD flow on its own, so make -j2 pnr runs two at a time. The blocks

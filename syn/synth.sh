@@ -63,6 +63,7 @@ echo "synth ${variant}: ${rows}"
 echo "synth ${variant}: ${buffered} buffers added on nets that repair_design left above the fanout limit"
 echo "synth ${variant}: wire parasitics estimated from the global placement, slow corner, 64 MHz"
 IFS='|' read -r -a names <<< "$stages"
+missed=()
 for stage in "${names[@]}"; do
   slack=$(awk -v s="$stage worst slack " 'index($0, s) == 1 {print $(NF - 1)}' "$log")
   total=$(awk -v s="$stage total negative slack " 'index($0, s) == 1 {print $(NF - 1)}' "$log")
@@ -76,6 +77,17 @@ for stage in "${names[@]}"; do
     "${failing} failing endpoints, ${placed} mm2 of cells and macros"
   grep "^$stage path [0-9]*: slack " "$log" | sed 's/^/  /'
   grep "^$stage unit " "$log" | sed 's/^/  /'
+  if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
+    missed+=("worst setup slack ${slack} ns after the ${stage} step")
+  fi
 done
-python3 "$root/syn/tmr_check.py" "$netlist"
-python3 "$root/syn/pair_check.py" "$netlist"
+
+# CHECKS
+# Every check runs and prints before the run fails, so that one report shows every miss.
+python3 "$root/syn/tmr_check.py" "$netlist" || missed+=("a voted copy was lost")
+python3 "$root/syn/pair_check.py" "$netlist" || missed+=("a compared register pair was lost")
+for miss in "${missed[@]}"; do
+  echo "synth ${variant}: FAIL: ${miss}" >&2
+done
+[ "${#missed[@]}" = 0 ] || exit 1
+echo "synth ${variant}: passed"
