@@ -143,7 +143,8 @@ computes the linear and neighbour checks in three free-running stages beside the
 instance copies its operands when it starts, and the second reads them from the held refinement
 output, so the two never start from the same registers and synthesis cannot merge them. The unit
 then waits for the transform's verdict of the pass and loads the first result into the output
-register, so ``res_o`` and ``res_valid_o`` come from flops. ``check_fail`` is the OR of both
+register, so ``res_o`` comes from flops and ``res_valid_o`` from a flop gated with the
+registered flush. ``check_fail`` is the OR of both
 energy verdicts, every check of the interface specification, a verdict or held peak entry whose
 pass id does not match, and a difference between the two results. The results are compared as
 the output register loads, so only an upset of that register in the one cycle it holds a result
@@ -327,17 +328,27 @@ three candidates, a run of ``lh_of_refine`` alone gives 53,709 cells, so ``nc - 
 Flush
 -----
 
-While ``flush_i`` is high, every register that sequences the unit takes its reset value in
+``flush_i`` is registered once on entry (``flush_q``), and every part of the unit is flushed
+by that flop alone. The unit is therefore flushed one cycle after ``flush_i``, for
+``FlushCycles`` cycles, which after a watchdog expiry in cycle ``e`` are cycles ``e + 2`` to
+``e + 17``. The ring's pass readers and ``lh_fft`` register the flush in the same way, so all
+three are flushed in the same cycles. No path runs from ``flush_i`` to an output or to any
+register but ``flush_q``.
+
+While ``flush_q`` is high, every register that sequences the unit takes its reset value in
 every cycle. These are the fetch's request step, return count, reads in flight, channel table
 and FIFOs, the product's header state, valids of both paths, buffer flags, accumulators,
 contexts and output buffer, both peak searches, the peak queue and held entry, the
 refinement's state, phases, sums and neighbour control, and the check's state, verdict FIFO,
 both result instances and output register. ``xbin_ready_o``, ``ybin_valid_o``, ``cs_req_o``
-and ``res_valid_o`` are low from the first cycle of the flush, and ``pass_valid_i``,
-``ysmp_valid_i`` and ``fchk_valid_i`` are ignored. A request that the flush withdraws is not
-granted. A store read granted before the flush returns inside it, because ``FlushCycles``
-exceeds ``CsRdLatency`` (an elaboration check in ``lh_of_fetch`` enforces this), and its word
-is dropped. The check buffers keep their contents, which later frames overwrite before they are
+and ``res_valid_o`` are low in every cycle of the unit's flush, and ``pass_valid_i``,
+``ysmp_valid_i`` and ``fchk_valid_i`` are ignored. ``res_valid_o`` is the output flop gated
+with ``flush_q``, because a result loaded in the cycle before the flush would otherwise leave
+in its first cycle. A request that the flush withdraws is not granted. In the cycle in which
+``flush_i`` rises the unit still runs, so it can take a bin there or have a read granted. A
+store read granted before the unit's flush returns inside it, because ``FlushCycles`` exceeds
+``CsRdLatency`` (an elaboration check in ``lh_of_fetch`` enforces this), and its word is
+dropped. The check buffers keep their contents, which later frames overwrite before they are
 read. After the flush the unit behaves as after a reset.
 
 Measured
@@ -376,7 +387,7 @@ Measured
    * - Flushes in mid-traffic followed by a clean run of 8 passes
      - 6 of 6
    * - Store reads returning inside those flushes
-     - 11
+     - 12
 
 The model frames are windows of noise, tiny pulses (12 LSB on 1.2 LSB rms noise), pulses with
 baselines of -6,000, 0 and +2,000 LSB, full-scale pulses, zeros, full-scale samples of
@@ -418,8 +429,11 @@ inverse output.
 
 A flush is then raised at six points of random traffic: with header reads in flight, in the
 middle of a product, in a refinement, in a peak search, while the result arithmetic runs and
-in the cycle a result would leave. No output may be active in the flush, and a run of eight
-passes starting in the first cycle after it must match the model exactly.
+in the cycle a result would leave. Passes, inverse outputs and verdicts stop in the cycle
+``flush_i`` rises, and a bin that waits for ``xbin_ready_o`` is held for one more cycle, as
+the transform holds it until its own flush. No output may be active in the unit's flush, one
+cycle after ``flush_i``, and a run of eight passes starting in the first cycle after it must
+match the model exactly.
 
 Two more full-rate runs then invert one register bit in each of 31 register groups, one group
 per pass, by hierarchical name from the testbench. The bits are chosen so that the upset

@@ -37,6 +37,19 @@ module lh_of
 
   localparam int unsigned PeakQueue = 2;  // one per check buffer
 
+  // FLUSH
+  // The scheduler's flush is registered once on entry, and the whole unit flushes on this
+  // flop. The unit is therefore flushed one cycle after flush_i, for as many cycles.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
+
   // COEFFICIENT READS
   logic coef_valid;
   logic coef_ready;
@@ -48,7 +61,7 @@ module lh_of
   lh_of_fetch u_fetch (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .pass_valid_i(pass_valid_i),
       .pass_id_i(pass_i.id),
       .pass_ch_i(pass_i.ch),
@@ -79,7 +92,7 @@ module lh_of
   lh_of_product u_product (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .xbin_valid_i(xbin_valid_i),
       .xbin_ready_o(xbin_ready_o),
       .xbin_i(xbin_i),
@@ -140,7 +153,7 @@ module lh_of
   lh_of_peak u_peak (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .delay_min_i(delay_min_i),
       .delay_max_i(delay_max_i),
       .ysmp_valid_i(ysmp_valid_i),
@@ -155,7 +168,7 @@ module lh_of
   lh_of_peak u_peak_dup (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .delay_min_i(delay_min_i),
       .delay_max_i(delay_max_i),
       .ysmp_valid_i(ysmp_valid_i),
@@ -177,8 +190,8 @@ module lh_of
   ) u_peak_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(flush_i),
-      .in_valid_i(peak_valid && !flush_i),
+      .clear_i(flush_q),
+      .in_valid_i(peak_valid && !flush_q),
       .in_ready_o(peak_in_ready),
       .in_data_i(side),
       .out_valid_o(queued_valid),
@@ -195,7 +208,7 @@ module lh_of
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_q) begin
       side_q <= '0;
     end else if (queued_valid && queued_ready) begin
       side_q <= queued;
@@ -210,7 +223,7 @@ module lh_of
   lh_of_refine u_refine (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .peak_valid_i(queued_valid),
       .peak_ready_o(queued_ready),
       .peak_id_i(queued.peak.id),
@@ -232,7 +245,7 @@ module lh_of
   lh_of_check u_check (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .refined_valid_i(refined_valid),
       .refined_ready_o(refined_ready),
       .refined_i(refined),
@@ -250,7 +263,7 @@ module lh_of
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_busy_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_q) begin
       id_busy_q <= '0;
     end else begin
       for (int i = 0; i < 2 ** PassIdW; i++) begin
@@ -263,8 +276,8 @@ module lh_of
   `LH_ASSERT(PassIdFree, pass_valid_i |-> !id_busy_q[pass_i.id], clk_i, rst_ni)
   `LH_ASSERT(ResultIdBusy, res_valid_o |-> id_busy_q[res_o.id], clk_i, rst_ni)
   `LH_ASSERT(BufPortFree, (buf_write & buf_read) == '0, clk_i, rst_ni)
-  `LH_ASSERT(PeakQueueNoOverflow, (peak_valid && !flush_i) |-> peak_in_ready, clk_i, rst_ni)
-  `LH_ASSERT(QuietInFlush, flush_i |-> !(xbin_ready_o || ybin_valid_o || cs_req_o || res_valid_o),
+  `LH_ASSERT(PeakQueueNoOverflow, (peak_valid && !flush_q) |-> peak_in_ready, clk_i, rst_ni)
+  `LH_ASSERT(QuietInFlush, flush_q |-> !(xbin_ready_o || ybin_valid_o || cs_req_o || res_valid_o),
              clk_i, rst_ni)
   `LH_ASSERT_KNOWN(ResValidKnown, res_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(CsReqKnown, cs_req_o, clk_i, rst_ni)

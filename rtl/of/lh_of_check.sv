@@ -239,21 +239,26 @@ module lh_of_check
       neighbour_fail_q || runs_differ || side_i.mismatch || (side_i.peak.id != first_res.id) ||
       refined_i.perr || refined_i.ctx.fail;
 
+  logic res_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_o <= 1'b0;
+      res_valid_q <= 1'b0;
       res_o <= '0;
     end else if (flush_i) begin
-      res_valid_o <= 1'b0;
+      res_valid_q <= 1'b0;
       res_o <= '0;
     end else begin
-      res_valid_o <= deliver;
+      res_valid_q <= deliver;
       if (deliver) begin
         res_o <= first_res;
         res_o.check_fail <= fail;
       end
     end
   end
+
+  // A result loaded in the cycle before a flush would otherwise leave in its first cycle.
+  assign res_valid_o = res_valid_q && !flush_i;
 
   `LH_ASSERT(VerdictNoOverflow, (fchk_valid_i && !flush_i) |-> chk_in_ready, clk_i, rst_ni)
   `LH_ASSERT(VerdictInOrder, deliver |-> (chk.id == first_res.id), clk_i, rst_ni)

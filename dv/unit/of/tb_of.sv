@@ -411,15 +411,19 @@ module tb_of;
   end
 
   // QUIET IN FLUSH
-  // From the first cycle of a flush, and the reads granted before it return inside it.
+  // The unit registers flush_i, so it is flushed from the cycle after flush_i rises to the cycle
+  // after it falls. The outputs are quiet in those cycles, and the reads granted before them
+  // return inside them.
   int flush_returns;
+  logic unit_flush_q = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && flush && (xbin_ready || ybin_valid || cs_req || res_valid)) begin
+    unit_flush_q <= rst_n && flush;
+    if (rst_n && unit_flush_q && (xbin_ready || ybin_valid || cs_req || res_valid)) begin
       $display("ERROR: an output is active in a flush");
       errors++;
     end
-    if (rst_n && flush && cs_rvalid) flush_returns++;
+    if (rst_n && unit_flush_q && cs_rvalid) flush_returns++;
   end
 
   // COVER POINTS
@@ -905,12 +909,23 @@ module tb_of;
              name, refine_max, arith_max);
   endtask
 
-  // Traffic stops in the cycle the flush starts, as the transform and the scheduler do.
+  // The scheduler stops its passes in the cycle flush_i rises. The transform is flushed a cycle
+  // later, as this unit is, so a bin that waits for its ready is held for that cycle. Traffic
+  // starts again after the unit's own flush, a cycle after flush_i falls.
   task automatic flush_dut();
+    logic held_valid;
+    lh_xbin_t held;
+    held_valid = xbin_valid && !x_taken_q;
+    held = xbin;
     flush = 1'b1;
     idle_inputs();
-    repeat (FlushCycles) @(negedge clk);
+    xbin_valid = held_valid;
+    xbin = held;
+    @(negedge clk);
+    idle_inputs();
+    repeat (FlushCycles - 1) @(negedge clk);
     flush = 1'b0;
+    @(negedge clk);
     clear_progress();
   endtask
 
