@@ -100,7 +100,9 @@ def of_pairs(w):
             ("u_check.neighbours_q", "u_check.neighbours_dup_q")]
     control = [(f"u_product.v{k}_q", field("u_product.check_valid_q", k - 1, 1)) for k in range(1, 6)]
     control += [(f"u_refine.v{k}_q", field("u_refine.dup_valid_q", k - 1, 1)) for k in range(1, 5)]
-    control += [("u_refine.bin_q", "u_refine.dup_bin_q"), ("u_refine.rd_buf_q", "u_refine.dup_rd_buf_q")]
+    # The buffer select drives the refinement's rd_buf_o alone, and the flow names its flop
+    # after that port.
+    control += [("u_refine.bin_q", "u_refine.dup_bin_q"), ("u_refine.rd_buf_o", "u_refine.dup_rd_buf_q")]
     results = [(f"u_check.u_result.{r}", f"u_check.u_result_dup.{r}") for r in (
         "best_sum_q", "amp_exact_q", "amp_q", "mul_acc_q", "mul_cand_q", "mul_plier_q",
         "wide_sumx_q", "wide_norm_q", "int_q")]
