@@ -20,7 +20,8 @@ set_output_delay -clock clk -min 0.5 [all_outputs]
 # state of lh_of and lh_class in the same cycle. That cycle is split into 6.5 ns for the client to
 # present its request and address, 0.5 ns of wire, 4.0 ns from request to grant in the store,
 # 0.5 ns of wire and 4.125 ns from the grant to the fetch state. lh_of has the client's and the
-# receiver's shares too, but no block of its own yet, so no layout checks them.
+# receiver's shares too. It has no layout of its own yet, so only a timing run of the unit
+# checks its case.
 switch [current_design] {
   lh_cstore {
     set_input_delay -clock clk -max 7.0 [get_ports {rd_req_i rd_addr_i[*] cls_req_i cls_addr_i[*]}]
@@ -37,6 +38,12 @@ switch [current_design] {
     set_input_delay -clock clk -max 5.5 [get_ports flush_i]
     set_output_delay -clock clk -max 7.625 [get_ports {pass_ready_o win_valid_o stat_valid_o}]
     set_input_delay -clock clk -max 11.5 [get_ports win_ready_i]
+  }
+  lh_of {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 9.125 [get_ports {cs_req_o cs_addr_o[*]}]
+    set_input_delay -clock clk -max 11.5 [get_ports cs_gnt_i]
+    set_input_delay -clock clk -max 8.5 [get_ports pass_valid_i]
   }
   lh_out {
     set_output_delay -clock clk -max 10.625 [get_ports rec_ready_o]
