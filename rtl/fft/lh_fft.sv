@@ -25,6 +25,19 @@ module lh_fft
 
   localparam int unsigned NumPairs = 5;
 
+  // FLUSH
+  // The flush is registered once on entry, and every part of the unit uses only this register,
+  // so the whole unit flushes one cycle after flush_i and in the same cycles.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
+
   // INPUT
   logic inv_started;
   logic inv_full;
@@ -44,7 +57,7 @@ module lh_fft
   lh_fft_input u_input (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .win_valid_i(win_valid_i),
       .win_ready_o(win_ready_o),
       .win_i(win_i),
@@ -68,7 +81,7 @@ module lh_fft
   ) u_pipe (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .in_re_i(pipe_re),
       .in_im_i(pipe_im),
       .in_tag_i(pipe_tag),
@@ -84,7 +97,7 @@ module lh_fft
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_q) begin
       fault_q <= '0;
     end else begin
       fault_q <= input_fault | pipe_fault;
@@ -95,7 +108,7 @@ module lh_fft
   lh_fft_split u_split (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .wr_re_i(fwd_re),
       .wr_im_i(fwd_im),
       .wr_tag_i(fwd_tag),
@@ -110,7 +123,7 @@ module lh_fft
   lh_fft_isplit u_isplit (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .ybin_valid_i(ybin_valid_i),
       .ybin_ready_o(ybin_ready_o),
       .ybin_i(ybin_i),
@@ -126,7 +139,7 @@ module lh_fft
   lh_fft_energy u_energy (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(flush_i),
+      .flush_i(flush_q),
       .win_valid_i(win_valid_i && win_ready_o),
       .win_i(win_i),
       .xbin_valid_i(xbin_valid_o && xbin_ready_i),
@@ -140,11 +153,11 @@ module lh_fft
       .chk_o(chk_o)
   );
 
-  `LH_ASSERT(XbinStable, (xbin_valid_o && !xbin_ready_i) |=> (flush_i || (xbin_valid_o && $stable
+  `LH_ASSERT(XbinStable, (xbin_valid_o && !xbin_ready_i) |=> (flush_q || (xbin_valid_o && $stable
                          (xbin_o))), clk_i, rst_ni)
   `LH_ASSERT(
       FlushQuiet,
-      flush_i |-> !(win_ready_o || ybin_ready_o || xbin_valid_o || ysmp_valid_o || chk_valid_o),
+      flush_q |-> !(win_ready_o || ybin_ready_o || xbin_valid_o || ysmp_valid_o || chk_valid_o),
       clk_i, rst_ni)
   `LH_ASSERT_KNOWN(XbinValidKnown, xbin_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(YsmpValidKnown, ysmp_valid_o, clk_i, rst_ni)

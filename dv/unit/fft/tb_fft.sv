@@ -20,7 +20,9 @@ module tb_fft;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic flush = 1'b0;
+  logic unit_flush = 1'b0;  // the flush inside the units, one cycle after flush
   always #5 clk = ~clk;
+  always @(posedge clk) unit_flush <= flush;
 
   // DUT
   logic win_valid;
@@ -134,7 +136,7 @@ module tb_fft;
   logic drop;  // a reset in mid-traffic or a flush drops every unfinished pass
   always @(posedge clk) cycle <= cycle + 1;
 
-  assign drop = (!rst_n && mid_reset) || flush;
+  assign drop = (!rst_n && mid_reset) || unit_flush;
 
   // FLUSH TRIGGERS
   // Set by the stand-ins when the armed flush's pass reaches its phase, cleared by the driver.
@@ -196,14 +198,14 @@ module tb_fft;
       beat_next = 0;
       if (next_cmd < n_pass) begin
         stream_next = next_cmd;
-        cmd_cycle[next_cmd] = cycle + (flush ? longint'(FlushCycles) : ResetCycles);
+        cmd_cycle[next_cmd] = cycle + (unit_flush ? longint'(FlushCycles) : ResetCycles);
         next_cmd++;
         if (next_cmd == event_first[cur_event] + event_passes[cur_event]) begin
           cur_event++;
           if (cur_event < n_event) event_ready_cycle = cycle + longint'(event_gap[cur_event]);
         end
       end
-    end else if (rst_n && !flush) begin
+    end else if (rst_n && !unit_flush) begin
       restarted = 1'b0;
       if (win_valid && win_ready) begin
         if (armed_at(stream_pass, 0, beat)) trigger_cycle = cycle;
@@ -469,7 +471,7 @@ module tb_fft;
       $error("a port is active in reset");
       errors++;
     end
-    if (rst_n && flush && (win_ready || ybin_ready || xbin_valid || ysmp_valid || chk_valid)) begin
+    if (rst_n && unit_flush && (win_ready || ybin_ready || xbin_valid || ysmp_valid || chk_valid)) begin
       $error("a port is active in a flush");
       errors++;
     end
@@ -668,7 +670,9 @@ module tb_fft;
         flush = 1'b1;
         repeat (FlushCycles) @(negedge clk);
         flush = 1'b0;
-        // As after reset, the window port is ready from the second cycle.
+        // As after reset, the window port is ready from the second cycle after the unit's flush,
+        // which ends one cycle after flush.
+        @(posedge clk);
         @(posedge clk);
         if (win_ready) begin
           $error("window port ready in the first cycle after a flush");
