@@ -38,6 +38,7 @@ module lh_fft_input
   logic live_q;  // low in reset and in the first cycle after it
   logic waiting_q;  // a forward frame is not yet complete in the split
   logic [1:0] held_q;  // forward frames holding a reorder buffer
+  logic idle_ready;  // a forward frame may start
   logic fwd_start;
   logic buffer_wait;  // a window waits only for a reorder buffer
   logic take;
@@ -49,12 +50,14 @@ module lh_fft_input
   // must be complete in its reorder buffer, which keeps forward and inverse frames taking
   // turns at the input. One of the two reorder buffers must be free: it then stays free until
   // this frame writes it, however long the filter holds the split.
-  assign fwd_start = live_q && (state_q == InIdle) && win_valid_i && !inv_full_i &&
-      !inv_started_i && !waiting_q && (held_q < 2'd2);
+  // Ready does not wait for valid, so win_valid_i reaches no output of the unit.
+  assign idle_ready = live_q && (state_q == InIdle) && !inv_full_i && !inv_started_i &&
+      !waiting_q && (held_q < 2'd2);
   assign buffer_wait = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
       !waiting_q && (held_q == 2'd2);
-  assign win_ready_o = !flush_i && (fwd_start || (state_q == InForward));
+  assign win_ready_o = !flush_i && (idle_ready || (state_q == InForward));
   assign take = win_valid_i && win_ready_o;
+  assign fwd_start = take && (state_q == InIdle);
   assign inv_read_o = (state_q == InIdle) && inv_full_i;
   assign inv_last = inv_tag_i.valid && (inv_tag_i.idx == FftLogN'(FftN - 1));
 
