@@ -201,7 +201,9 @@ next is due. Holds that total less than about 350 cycles in one frame leave the 
 unchanged, and a longer hold delays every later pass by its excess. ``lh_of`` holds ready for
 at most a few cycles per frame.
 
-The window port and the product port are not ready in reset and in the first cycle after it.
+``win_ready_o`` is formed from flops alone and is high while these rules let a frame start,
+whether or not a beat is offered. The window port and the product port are not ready in reset
+and in the first cycle after it.
 Their ready signals come from flops that are set one cycle after reset, because the
 synchronized reset must not feed logic. A beat offered in the first cycle after reset is
 taken in the second.
@@ -209,17 +211,23 @@ taken in the second.
 Flush
 -----
 
-``flush_i`` comes from the scheduler's watchdog and is high for ``FLUSH = 16`` cycles. Every
-register that is cleared by reset is cleared in every flush cycle, in the transform and in the
-energy and linear checks: the input state and counters, every tag and run register of the
-delay lines, the normalizers' peaks, the reorder buffer ownership and slot pipe, the output
-FIFO, the inverse split's beat, fill and read state, the accumulators, the pass tables and the
-verdict pipeline. The RAMs and the data registers are left alone, because no tag marks them
-valid afterwards. The ports are masked in every flush cycle, since the registers behind them
-clear only at its first edge, so ``win_ready_o``, ``ybin_ready_o``, ``xbin_valid_o``,
-``ysmp_valid_o`` and ``chk_valid_o`` are low. The ready flops are cleared too, so the ports
-behave as after reset and a beat offered in the first cycle after a flush is taken in the
-second. A pass cut by a flush gets no verdict, and a verdict still in the pipeline is dropped.
+``flush_i`` comes from the scheduler's watchdog, straight from a flop, and is high for
+``FLUSH = 16`` cycles. The unit registers it once on entry (``flush_q``) and uses nothing else
+inside, so for a flush high in cycles ``e + 1`` to ``e + 16`` the unit is flushed in cycles
+``e + 2`` to ``e + 17``, in the same cycles as the ring's pass readers and ``lh_of``. No path
+leads from ``flush_i`` to an output port.
+
+Every register that is cleared by reset is cleared in every cycle of ``flush_q``, in the
+transform and in the energy and linear checks: the input state and counters, every tag and run
+register of the delay lines, the normalizers' peaks, the reorder buffer ownership and slot
+pipe, the output FIFO, the inverse split's beat, fill and read state, the accumulators, the
+pass tables and the verdict pipeline. The RAMs and the data registers are left alone, because
+no tag marks them valid afterwards. The ports are masked with ``flush_q``, since the registers
+behind them clear only at its first edge, so ``win_ready_o``, ``ybin_ready_o``,
+``xbin_valid_o``, ``ysmp_valid_o`` and ``chk_valid_o`` are low in every flushed cycle. The
+ready flops are cleared too, so the ports behave as after reset. A beat offered in the first
+cycle after the unit's flush is taken in the second. A pass cut by a flush gets no verdict,
+and a verdict still in the pipeline is dropped.
 
 Accuracy
 --------
@@ -264,9 +272,10 @@ fill count ``written_q``, bit 2 of its ``beat_q``, and bit 7 of the tracking cou
 of a stage pair 1 delay line, set while a run is due within 128 cycles. Inverted at a fixed
 beat instead, that bit did not halt the pipeline with seed 3, and the parity check failed the
 pass's forward verdict. No pass may leave in the 12,000 cycles that follow, and then the
-flush comes. Every port must be quiet in the flush, the window port must not be ready in the
-first cycle after it and must take the waiting beat in the second, and every later pass must
-be bit-exact. Five more events each upset one register that the self-checks cover, without a
+flush comes. The testbench's stand-ins drop their passes one cycle after ``flush_i`` rises,
+as the other units do. Every port must be quiet in the unit's flush, the window port must not
+be ready in the first cycle after it and must take the waiting beat in the second, and every
+later pass must be bit-exact. Five more events each upset one register that the self-checks cover, without a
 flush (see Self-checks), and that pass's verdict must fail.
 
 Eight one-pass events on an idle pipeline flip two bits each in the macro words of the delay
