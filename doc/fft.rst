@@ -222,10 +222,12 @@ transform and in the energy and linear checks: the input state and counters, eve
 register of the delay lines, the normalizers' peaks, the reorder buffer ownership and slot
 pipe, the output FIFO, the inverse split's beat, fill and read state, the accumulators, the
 pass tables and the verdict pipeline. The RAMs and the data registers are left alone, because
-no tag marks them valid afterwards. The ports are masked with ``flush_q``, since the registers
-behind them clear only at its first edge, so ``win_ready_o``, ``ybin_ready_o``,
-``xbin_valid_o``, ``ysmp_valid_o`` and ``chk_valid_o`` are low in every flushed cycle. The
-ready flops are cleared too, so the ports behave as after reset. A beat offered in the first
+no tag marks them valid afterwards. The registers behind the ports clear only at the first
+edge of the flush, so ``win_ready_o``, ``ybin_ready_o``, ``xbin_valid_o``, ``ysmp_valid_o`` and
+``chk_valid_o`` are masked at the top of the unit in every flushed cycle. The masks take a
+copy of ``flush_q`` of their own (``live_n_q``), held inverted so that synthesis keeps it
+apart. Behind the buffer tree of the clears they missed 64 MHz by 3.2 ns. The ready flops are
+cleared too, so the ports behave as after reset. A beat offered in the first
 cycle after the unit's flush is taken in the second. A pass cut by a flush gets no verdict,
 and a verdict still in the pipeline is dropped.
 

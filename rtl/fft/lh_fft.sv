@@ -26,17 +26,36 @@ module lh_fft
   localparam int unsigned NumPairs = 5;
 
   // FLUSH
-  // The flush is registered once on entry, and every part of the unit uses only this register,
-  // so the whole unit flushes one cycle after flush_i and in the same cycles.
+  // The flush is registered once on entry, so the whole unit flushes one cycle after flush_i.
+  // The port masks take a copy of that register, because the buffer tree of its thousands of
+  // clears made them miss the cycle. The copy is held inverted so that synthesis does not
+  // merge it back into flush_q.
   logic flush_q;
+  logic live_n_q;  // low while the unit is flushed, for the port masks
+  logic input_ready;
+  logic split_valid;
+  logic isplit_ready;
+  logic pipe_valid;
+  logic energy_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q <= 1'b0;
+      flush_q  <= 1'b0;
+      live_n_q <= 1'b1;
     end else begin
-      flush_q <= flush_i;
+      flush_q  <= flush_i;
+      live_n_q <= !flush_i;
     end
   end
+
+  // PORT MASKS
+  // The registers behind the ports clear only at the first edge of the flush, so every
+  // handshake is masked in each flushed cycle.
+  assign win_ready_o  = input_ready && live_n_q;
+  assign xbin_valid_o = split_valid && live_n_q;
+  assign ybin_ready_o = isplit_ready && live_n_q;
+  assign ysmp_valid_o = pipe_valid && live_n_q;
+  assign chk_valid_o  = energy_valid && live_n_q;
 
   // INPUT
   logic inv_started;
@@ -59,7 +78,7 @@ module lh_fft
       .rst_ni(rst_ni),
       .flush_i(flush_q),
       .win_valid_i(win_valid_i),
-      .win_ready_o(win_ready_o),
+      .win_ready_o(input_ready),
       .win_i(win_i),
       .inv_started_i(inv_started),
       .inv_full_i(inv_full),
@@ -88,7 +107,7 @@ module lh_fft
       .fwd_re_o(fwd_re),
       .fwd_im_o(fwd_im),
       .fwd_tag_o(fwd_tag),
-      .ysmp_valid_o(ysmp_valid_o),
+      .ysmp_valid_o(pipe_valid),
       .ysmp_o(ysmp_o),
       .fault_o(pipe_fault)
   );
@@ -112,7 +131,7 @@ module lh_fft
       .wr_re_i(fwd_re),
       .wr_im_i(fwd_im),
       .wr_tag_i(fwd_tag),
-      .xbin_valid_o(xbin_valid_o),
+      .xbin_valid_o(split_valid),
       .xbin_ready_i(xbin_ready_i),
       .xbin_o(xbin_o),
       .written_o(split_written),
@@ -125,7 +144,7 @@ module lh_fft
       .rst_ni(rst_ni),
       .flush_i(flush_q),
       .ybin_valid_i(ybin_valid_i),
-      .ybin_ready_o(ybin_ready_o),
+      .ybin_ready_o(isplit_ready),
       .ybin_i(ybin_i),
       .started_o(inv_started),
       .full_o(inv_full),
@@ -149,7 +168,7 @@ module lh_fft
       .ysmp_valid_i(ysmp_valid_o),
       .ysmp_i(ysmp_o),
       .fault_i(fault_q),
-      .chk_valid_o(chk_valid_o),
+      .chk_valid_o(energy_valid),
       .chk_o(chk_o)
   );
 
@@ -159,6 +178,7 @@ module lh_fft
       FlushQuiet,
       flush_q |-> !(win_ready_o || ybin_ready_o || xbin_valid_o || ysmp_valid_o || chk_valid_o),
       clk_i, rst_ni)
+  `LH_ASSERT(FlushCopies, live_n_q == !flush_q, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(XbinValidKnown, xbin_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(YsmpValidKnown, ysmp_valid_o, clk_i, rst_ni)
   `LH_ASSERT_KNOWN(YsmpKnown, ysmp_valid_o ? ysmp_o : '0, clk_i, rst_ni)

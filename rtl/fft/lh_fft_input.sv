@@ -55,7 +55,7 @@ module lh_fft_input
       !waiting_q && (held_q < 2'd2);
   assign buffer_wait = (state_q == InIdle) && win_valid_i && !inv_full_i && !inv_started_i &&
       !waiting_q && (held_q == 2'd2);
-  assign win_ready_o = !flush_i && (idle_ready || (state_q == InForward));
+  assign win_ready_o = idle_ready || (state_q == InForward);
   assign take = win_valid_i && win_ready_o;
   assign fwd_start = take && (state_q == InIdle);
   assign inv_read_o = (state_q == InIdle) && inv_full_i;

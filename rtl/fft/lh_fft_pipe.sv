@@ -86,7 +86,7 @@ module lh_fft_pipe
     end
   end
 
-  assign ysmp_valid_o = ysmp_valid_q && !flush_i;
+  assign ysmp_valid_o = ysmp_valid_q;
   assign ysmp_o = ysmp_q;
 
   `LH_ASSERT_KNOWN(PipeValidKnown, out_tag.valid, clk_i, rst_ni)

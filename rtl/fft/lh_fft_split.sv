@@ -326,7 +326,6 @@ module lh_fft_split
   // OUTPUT FIFO
   lh_xbin_t push_bin;
   logic fifo_in_ready;
-  logic fifo_out_valid;
 
   assign push = s6_q.valid;
   assign push_bin = '{
@@ -348,14 +347,11 @@ module lh_fft_split
       .in_valid_i(push),
       .in_ready_o(fifo_in_ready),
       .in_data_i(push_bin),
-      .out_valid_o(fifo_out_valid),
+      .out_valid_o(xbin_valid_o),
       .out_ready_i(xbin_ready_i),
       .out_data_o(xbin_o),
       .count_o(fifo_count)
   );
-
-  // The FIFO empties at the end of the first flush cycle, so valid is masked in that cycle.
-  assign xbin_valid_o = fifo_out_valid && !flush_i;
 
   `LH_ASSERT(SplitFifoRoom, push |-> fifo_in_ready, clk_i, rst_ni)
   `LH_ASSERT(SplitInflight, 32'(inflight_q) <= PipeDepth, clk_i, rst_ni)

@@ -643,7 +643,7 @@ module lh_fft_energy
     end
   end
 
-  assign chk_valid_o = chk_valid_q && !flush_i;
+  assign chk_valid_o = chk_valid_q;
   assign chk_o = chk_q;
 
   // PASS TABLES
