@@ -64,8 +64,7 @@ module lh_fft_isplit
 
   logic live_q;  // low in reset and in the first cycle after it
 
-  assign ybin_ready_o = live_q && (state_q == BufFill) && !closed_q &&
-      !(pending_q && beat_last_q);
+  assign ybin_ready_o = live_q && (state_q == BufFill) && !closed_q && !(pending_q && beat_last_q);
   assign take = ybin_valid_i && ybin_ready_o;
   assign cur = '{re: ybin_i.re, im: ybin_i.im};
   assign started_o = (state_q == BufFill) && (closed_q || beat_q != '0);
