@@ -50,7 +50,8 @@ module lh_fft
 
   // PORT MASKS
   // The registers behind the ports clear only at the first edge of the flush, so every
-  // handshake is masked in each flushed cycle.
+  // handshake is masked in each flushed cycle. The incoming valid and ready are masked too, so
+  // that a unit takes a beat exactly when its port does.
   assign win_ready_o  = input_ready && live_n_q;
   assign xbin_valid_o = split_valid && live_n_q;
   assign ybin_ready_o = isplit_ready && live_n_q;
@@ -77,7 +78,7 @@ module lh_fft
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(flush_q),
-      .win_valid_i(win_valid_i),
+      .win_valid_i(win_valid_i && live_n_q),
       .win_ready_o(input_ready),
       .win_i(win_i),
       .inv_started_i(inv_started),
@@ -132,7 +133,7 @@ module lh_fft
       .wr_im_i(fwd_im),
       .wr_tag_i(fwd_tag),
       .xbin_valid_o(split_valid),
-      .xbin_ready_i(xbin_ready_i),
+      .xbin_ready_i(xbin_ready_i && live_n_q),
       .xbin_o(xbin_o),
       .written_o(split_written),
       .release_o(split_release)
@@ -143,7 +144,7 @@ module lh_fft
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(flush_q),
-      .ybin_valid_i(ybin_valid_i),
+      .ybin_valid_i(ybin_valid_i && live_n_q),
       .ybin_ready_o(isplit_ready),
       .ybin_i(ybin_i),
       .started_o(inv_started),

@@ -161,7 +161,7 @@ module lh_fft_input
   assign pipe_im_o = pipe_im_q;
   assign pipe_tag_o = pipe_tag_q;
 
-  `LH_ASSERT(WinNoGap, (state_q == InForward) |-> win_valid_i, clk_i, rst_ni)
+  `LH_ASSERT(WinNoGap, (state_q == InForward) && !flush_i |-> win_valid_i, clk_i, rst_ni)
   `LH_ASSERT(WinLastBeat, take |-> (win_i.last == (count_q == FftLogN'(FftN - 1))), clk_i, rst_ni)
   `LH_ASSERT(InputOneSource, !(take && inv_tag_i.valid), clk_i, rst_ni)
   `LH_ASSERT(InverseNotBlocked, (state_q == InForward) |-> !inv_full_i, clk_i, rst_ni)
