@@ -226,8 +226,10 @@ no tag marks them valid afterwards. The registers behind the ports clear only at
 edge of the flush, so ``win_ready_o``, ``ybin_ready_o``, ``xbin_valid_o``, ``ysmp_valid_o`` and
 ``chk_valid_o`` are masked at the top of the unit in every flushed cycle. The masks take a
 copy of ``flush_q`` of their own (``live_n_q``), held inverted so that synthesis keeps it
-apart. Behind the buffer tree of the clears they missed 64 MHz by 3.2 ns. The ready flops are
-cleared too, so the ports behave as after reset. A beat offered in the first
+apart. Behind the buffer tree of the clears they missed 64 MHz by 3.2 ns. The same copy masks
+``win_valid_i``, ``ybin_valid_i`` and ``xbin_ready_i`` on their way in, so a stage takes a beat
+exactly when its port does. The ready flops are cleared too, so the ports behave as after
+reset. A beat offered in the first
 cycle after the unit's flush is taken in the second. A pass cut by a flush gets no verdict,
 and a verdict still in the pipeline is dropped.
 
