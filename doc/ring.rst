@@ -90,12 +90,17 @@ intact.
 The window reader issues the 512 reads from the same word, modulo 1,024, as long as its 8-word
 prefetch FIFO has room for every read in flight. The read takes two registered stages, then
 decode and baseline subtraction one each. A frame starts once two of its words are buffered,
-and each word gives two beats (lanes 0 and 1, then 2 and 3). Every beat passes through an
-output register with its check copy, so ``win_valid_o`` and ``win_o`` come from flops and the
-FIFO count ends inside the ring. The register is refilled in the cycle its beat is taken, so a
-started frame still has no gap. ``stat_valid_o`` pulses in the cycle after the last beat of
-the frame. The baseline words are the first 128 window
-words, so ``uncorr`` is taken from the window read alone.
+and each word gives two beats (lanes 0 and 1, then 2 and 3). Every beat passes through one
+of two port slots with its check copy, and ``win_o`` is the head slot. A slot is loaded
+whenever one is free, so ``win_ready_i`` only moves the head and clears the slot it leaves,
+and neither the FIFO pop nor the slot loads wait for it. The ready input arrives late in the
+cycle, after its path through ``lh_fft``, and it used to reach the FIFO pointers and about 90
+port register enables, which missed 64 MHz by 2.4 ns. A started frame still has no gap, and
+the beats at the port are the same in every cycle as with a single port register. A word
+whose second beat waits behind the head still counts against the FIFO, so the reads are issued
+in the same cycles too. ``stat_valid_o`` pulses in the cycle after the last beat of the frame.
+The baseline words are the first 128 window words, so ``uncorr`` is taken from the window read
+alone.
 
 Each bank grants one access per cycle in this order: the write, the window reader, the
 pre-reader, the scrub read, the scrub write-back, the raw readout. A write holds a window read
@@ -109,17 +114,24 @@ flops, the pulse counters and the error log, and leaves the RAMs.
 Flush
 -----
 
-``flush_i`` comes from ``lh_sched`` and is high for 16 cycles after a watchdog expiry. While it
-is high the pre-reader, the window reader with its prefetch FIFO and baseline copies, and the
-status are held in their state after reset, so every pass, read and beat in flight is dropped.
-``pass_ready_o``, ``win_valid_o``, ``stat_valid_o`` and both readers' read requests are low in
-every flush cycle, the first included. The readers then start as after a reset, and
-``pass_ready_o`` rises in the second cycle after the flush.
+``flush_i`` comes from ``lh_sched`` and is high for 16 cycles after a watchdog expiry, in
+cycles ``e + 1`` to ``e + 16`` for an expiry in cycle ``e``. The ring registers it once on
+entry (``flush_q``), and nothing else in the ring sees ``flush_i``. The readers are therefore
+flushed one cycle later, in cycles ``e + 2`` to ``e + 17``, the same cycles as ``lh_fft`` and
+``lh_of``. The scheduler offers no pass before ``e + 18``.
+
+In a flush cycle the pre-reader, the window reader with its prefetch FIFO, port slots and
+baseline copies, and the status are held in their state after reset, so every pass, read and
+beat in flight is dropped. ``pass_ready_o``, ``win_valid_o``, ``stat_valid_o`` and both
+readers' read requests are low in every flush cycle, the first included. In cycle ``e + 1`` the
+readers still run, so a beat or a status may still leave and ``pass_ready_o`` may be high. The
+readers then start as after a reset, and ``pass_ready_o`` rises in cycle ``e + 19``.
 
 The writer, the scrub, the raw readout, the error pulses and the error log are not flushed. A
-pass read granted three or more cycles before the flush still decodes and pulses ``cor_o`` or
-``unc_o``, and a double error it finds is still added to the log. Reads granted in the two
-cycles before the flush are dropped with their errors.
+pass read granted in cycle ``e - 1`` or earlier still decodes and pulses ``cor_o`` or
+``unc_o``, and a double error it finds is still added to the log. Reads granted in cycles ``e``
+and ``e + 1``, the two cycles before the flush, are dropped with their errors. The testbench
+drives ``flush_i`` itself and expects these cycles.
 
 Baseline check
 --------------
@@ -132,7 +144,7 @@ the outgoing samples are compared with the second copy:
 * The window reader takes the second baseline into its own register and carries it down the
   read pipeline beside the first, together with a second, inverted register of the decoded
   samples. Both ride through the prefetch FIFO with the word.
-* At the output register every beat is recomputed as sample minus baseline from the second
+* At the port every beat is recomputed as sample minus baseline from the second
   copy and compared with the outgoing ``x_even`` and ``x_odd``. The last beat also compares
   the baseline reported in the status with the second baseline.
 
@@ -172,8 +184,12 @@ Two registers of the window reader are still outside every check and vote:
 The code word registers need no copy, because a flipped bit there is corrected by the decoder
 like a RAM error. A Yosys ``synth -flatten`` of the two readers alone, run before the output
 register and the side-field copies were added, kept all 753 flops the copies added then, 79 in
-the pre-reader and 674 in the window reader. ``syn/pair_check.py`` lists the side copies too,
-but ``make synth`` has not been run with them.
+the pre-reader and 674 in the window reader. ``syn/pair_check.py`` lists the side copies too.
+A flop that drives an output of ``lh_ring_win`` unchanged takes the name of that output, so the
+list names the word's uncorrectable flag ``u_win.unc_o`` and the status fields above
+``check_fail`` ``u_win.stat_o``. Both are separate flops from their inverted copies. The check
+passes on the flow's synthesis of ``lh_ring`` alone in both variants, and ``make synth`` has not
+been run with this list.
 
 Raw readout
 -----------
@@ -434,7 +450,7 @@ The log part of the run gives these counts, all checked against the model:
    * - Log case
      - Count
    * - Double errors reported by the four readers
-     - 947
+     - 946
    * - Cycles with a window and a baseline report together
      - 62
    * - Cycles with a raw readout report and another
@@ -446,7 +462,7 @@ The log part of the run gives these counts, all checked against the model:
    * - Reports lost to a full log before LOST was preset
      - 100
    * - Reports lost in the cycle of a read of a full log
-     - 44
+     - 45
    * - Losses that leave LOST at 65,535
      - 475
    * - Reports of reads granted in the last cycles before a reset
@@ -454,7 +470,7 @@ The log part of the run gives these counts, all checked against the model:
    * - Resets of a full log
      - 1
    * - Entries read
-     - 215
+     - 214
 
 No cycle in the run has a scrub report together with a report of a pass reader, so that
 ordering is covered only by the window and baseline pairs and by the raw readout pairs.

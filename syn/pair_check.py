@@ -115,11 +115,14 @@ def ring_pairs(w):
     rest = [("u_pre.acc_q", "u_pre.check_acc_q"), ("u_win.baseline_q", "u_win.check_base_q"),
             (field("u_win.word_q", 0, lanes), "u_win.check_lane_n_q")]
     stat = w["PassIdW"] + sample + 2  # id, baseline, sat and uncorr of the status
+    # A flop that drives an output of u_win unchanged takes the name of that output, so the
+    # uncorrectable flag of a word is u_win.unc_o and the status fields above check_fail are
+    # u_win.stat_o.
     side = [(field("u_win.word_q", lanes, 1), "u_win.check_sat_n_q"),
-            ("u_win.word_unc_q", "u_win.check_unc_n_q"),
+            ("u_win.unc_o", "u_win.check_unc_n_q"),
             ("u_win.sat_seen_q", "u_win.check_sat_seen_n_q"),
             ("u_win.unc_seen_q", "u_win.check_unc_seen_n_q"),
-            (field("u_win.stat_q", 1, stat), "u_win.stat_check_q")]
+            (field("u_win.stat_o", 1, stat), "u_win.stat_check_q")]
     return [[tags + rest + side]]
 
 

@@ -87,6 +87,18 @@ module lh_ring
   logic raw_tmr_err;
 
   logic signed [SidxW-1:0] pass_age;  // periods since the trigger of the offered pass
+  logic flush_q;
+
+  // FLUSH
+  // The scheduler's flush is registered once on entry and only this copy reaches the readers,
+  // so both readers are flushed in the cycle after the one in which flush_i rises.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
 
   lh_ring_pack u_pack (
       .clk_i       (clk_i),
@@ -156,7 +168,7 @@ module lh_ring
   lh_ring_pre u_pre (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
+      .flush_i       (flush_q),
       .pass_valid_i  (pass_valid_i),
       .pass_ready_o  (pass_ready_o),
       .pass_i        (pass_i),
@@ -181,7 +193,7 @@ module lh_ring
   lh_ring_win u_win (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (flush_i),
+      .flush_i       (flush_q),
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
       .job_cmd_i     (job_cmd),

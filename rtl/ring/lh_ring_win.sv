@@ -73,6 +73,12 @@ module lh_ring_win
     logic signed [SampleW-1:0] baseline;
   } beat_check_t;
 
+  // beat at the port with its check copy
+  typedef struct packed {
+    lh_win_beat_t beat;
+    beat_check_t  check;
+  } slot_t;
+
   // read position, triple-voted as one register
   typedef struct packed {
     logic [ChW-1:0] ch;
@@ -125,13 +131,17 @@ module lh_ring_win
   logic fifo_in_ready, fifo_out_valid, fifo_pop;
   logic [FifoCountW-1:0] fifo_count;
   logic [FifoCountW:0] credit_used;
+  logic early_pop;
   logic src_running_q;
   logic src_phase_q;
   logic src_valid;
   logic load;
-  logic out_valid_q;
-  lh_win_beat_t out_beat_q;
-  beat_check_t out_check_q;
+  slot_t slot_q[2];
+  slot_t slot_new;
+  logic [1:0] slot_valid_q;
+  logic head_q;  // slot shown at the port
+  logic fill_q;  // slot loaded next
+  beat_check_t out_check;
   logic beat;
 
   // JOB
@@ -188,9 +198,12 @@ module lh_ring_win
   assign tmr_err_o = rd_mismatch;
 
   // READ ISSUE
-  // Count the words in flight against the FIFO so that every read finds room when it lands.
+  // Count the words in flight against the FIFO so that every read finds room when it lands. A
+  // word whose second beat waits behind the head slot still counts, so that the reads are issued
+  // in the same cycles as with a single port register.
+  assign early_pop = (slot_valid_q == 2'b11) && !src_phase_q;
   assign credit_used = FifoCountW'(sent_q) + FifoCountW'(ret_q) + FifoCountW'(code_valid_q) +
-      FifoCountW'(data_valid_q) + (FifoCountW + 1)'(fifo_count);
+      FifoCountW'(data_valid_q) + (FifoCountW + 1)'(fifo_count) + (FifoCountW + 1)'(early_pop);
   assign rd_req_o = active_q && (credit_used < (FifoCountW + 1)'(FifoDepth)) && !flush_i;
   assign rd_ch_o = rd.ch;
   assign rd_addr_o = rd.addr;
@@ -370,7 +383,7 @@ module lh_ring_win
       end
       if (beat && win_o.last) begin
         stat_check_q.id_n       <= ~win_o.id;
-        stat_check_q.baseline_n <= ~out_check_q.baseline;
+        stat_check_q.baseline_n <= ~out_check.baseline;
       end
     end
   end
@@ -405,60 +418,73 @@ module lh_ring_win
 
   // BEATS
   // A frame starts once two words are buffered. The reader then wins its port in every cycle but
-  // those of the channel's own writes, well ahead of the one word per two beats. The beat and its
-  // check copy are registered at the port, so that the FIFO count reaches no logic outside.
+  // those of the channel's own writes, well ahead of the one word per two beats. Beats leave
+  // through two port slots with their check copies. A slot is loaded whenever one is free, so
+  // win_ready_i only moves the head and the FIFO pop never waits for it.
   assign src_valid = fifo_out_valid && (src_running_q || (fifo_count >= FifoCountW'(StartWords)));
-  assign load = src_valid && (!out_valid_q || win_ready_i) && !flush_i;
+  assign load = src_valid && (slot_valid_q != 2'b11) && !flush_i;
   assign fifo_pop = load && src_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_running_q <= 1'b0;
       src_phase_q   <= 1'b0;
-      out_valid_q   <= 1'b0;
+      slot_valid_q  <= '0;
+      head_q        <= 1'b0;
+      fill_q        <= 1'b0;
     end else if (flush_i) begin
       src_running_q <= 1'b0;
       src_phase_q   <= 1'b0;
-      out_valid_q   <= 1'b0;
+      slot_valid_q  <= '0;
+      head_q        <= 1'b0;
+      fill_q        <= 1'b0;
     end else begin
       if (load) begin
         src_phase_q   <= !src_phase_q;
         src_running_q <= !(head.last && src_phase_q);
+        fill_q        <= !fill_q;
       end
-      if (load) out_valid_q <= 1'b1;
-      else if (win_ready_i) out_valid_q <= 1'b0;
+      if (beat) head_q <= !head_q;
+      for (int k = 0; k < 2; k++) begin
+        if (load && (fill_q == 1'(k))) slot_valid_q[k] <= 1'b1;
+        else if (beat && (head_q == 1'(k))) slot_valid_q[k] <= 1'b0;
+      end
     end
+  end
+
+  always_comb begin
+    slot_new.beat.id = head.id;
+    slot_new.beat.last = head.last && src_phase_q;
+    slot_new.beat.x_even = src_phase_q ? head.x[2] : head.x[0];
+    slot_new.beat.x_odd = src_phase_q ? head.x[3] : head.x[1];
+    slot_new.check.par = head.par;
+    slot_new.check.even_n = src_phase_q ? head.check.lane_n[2] : head.check.lane_n[0];
+    slot_new.check.odd_n = src_phase_q ? head.check.lane_n[3] : head.check.lane_n[1];
+    slot_new.check.baseline = head.check.baseline;
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      out_beat_q.id <= head.id;
-      out_beat_q.last <= head.last && src_phase_q;
-      out_beat_q.x_even <= src_phase_q ? head.x[2] : head.x[0];
-      out_beat_q.x_odd <= src_phase_q ? head.x[3] : head.x[1];
-      out_check_q.par <= head.par;
-      out_check_q.even_n <= src_phase_q ? head.check.lane_n[2] : head.check.lane_n[0];
-      out_check_q.odd_n <= src_phase_q ? head.check.lane_n[3] : head.check.lane_n[1];
-      out_check_q.baseline <= head.check.baseline;
-    end
+    if (load) slot_q[fill_q] <= slot_new;
   end
 
-  assign win_valid_o = out_valid_q && !flush_i;
-  assign win_o = out_beat_q;
+  assign win_valid_o = slot_valid_q[head_q] && !flush_i;
+  assign win_o = slot_q[head_q].beat;
+  assign out_check = slot_q[head_q].check;
   assign beat = win_valid_o && win_ready_i;
 
   // OUTPUT CHECK
   // Every beat is recomputed from its check copy. The id must match the parity taken by the
   // pre-reader and the last flag the beat count, and the last beat also compares the reported
   // baseline with the check copy.
-  assign check_even = DiffW'($signed(~out_check_q.even_n)) - DiffW'(out_check_q.baseline);
-  assign check_odd = DiffW'($signed(~out_check_q.odd_n)) - DiffW'(out_check_q.baseline);
+  assign check_even = DiffW'($signed(~out_check.even_n)) - DiffW'(out_check.baseline);
+  assign check_odd = DiffW'($signed(~out_check.odd_n)) - DiffW'(out_check.baseline);
   assign beat_mismatch = (win_o.x_even != check_even) || (win_o.x_odd != check_odd) ||
-      ((^win_o.id) != out_check_q.par) ||
+      ((^win_o.id) != out_check.par) ||
       (win_o.last != (out_count_q == WinBeatW'(2 * WinWords - 1))) ||
-      (win_o.last && (stat_q.baseline != out_check_q.baseline));
+      (win_o.last && (stat_q.baseline != out_check.baseline));
 
   `LH_ASSERT(WinFifoRoom, data_valid_q |-> fifo_in_ready, clk_i, rst_ni)
+  `LH_ASSERT(WinSlotOrder, (slot_valid_q != '0) |-> slot_valid_q[head_q], clk_i, rst_ni)
   `LH_ASSERT(WinHandshake, (win_valid_o && !win_ready_i) |=> (flush_i || (win_valid_o && $stable
                            (win_o))), clk_i, rst_ni)
   `LH_ASSERT(WinNoGap, (src_running_q && !flush_i) |-> src_valid, clk_i, rst_ni)

@@ -20,6 +20,7 @@ RAW_LAG = 3587  # period in which a window's first word is rewritten
 RAW_BEATS = NUM_CH * 2 * WIN_WORDS
 RAW_LIMIT = 100 * 128 - 55  # cycles a readout may take on a ready sink
 FLUSH = 16  # cycles of a datapath flush
+FLUSH_LAG = 1  # cycles from flush_i to the flush of the readers
 RAW_COPY_KINDS = (6, 7, 8)  # one copy of the raw readout's voted sequencing state
 READ_COPY_KINDS = (13, 14, 15)  # one copy of the window reader's voted read position
 READ_BITS = 23
@@ -474,7 +475,9 @@ def main():
         fail("%d of %d passes accepted" % (len(accepts), n_passes))
     raw_log = read_rows(run / "raw.txt", lambda r: (int(r[0]), r[1], r[2:]))
     flush_rows = read_rows(run / "flushes_applied.txt", lambda r: [int(x) for x in r])
-    flush_starts = [r[0] for r in flush_rows]
+    # The ring registers flush_i, so its readers are flushed from the cycle after the first
+    # cycle in which the testbench drives it.
+    flush_starts = [r[0] + FLUSH_LAG for r in flush_rows]
     flush_kinds = [r[1] for r in flush_rows]
     planned = read_rows(run / "flushes.txt", lambda r: [int(x, 16) for x in r])
     if [r[1] for r in planned] != flush_kinds:

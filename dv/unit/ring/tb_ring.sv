@@ -17,6 +17,7 @@ module tb_ring;
   logic clk;
   logic rst_n;
   logic flush;
+  logic ring_flush;  // flush inside the ring, one cycle behind flush
 
   logic smp_valid;
   lh_sample_t smp;
@@ -281,8 +282,7 @@ module tb_ring;
       6, 7, 8: return u_dut.g_raw.seq.issuing && (u_dut.g_raw.seq.credit > 2);
       9: return u_dut.u_win.active_q && (u_dut.u_win.rd.issued >= 100) && (u_dut.u_win.id_q == id);
       10: begin
-        return u_dut.u_win.fifo_out_valid && u_dut.u_win.head.last &&
-            (u_dut.u_win.out_beat_q.id == id);
+        return u_dut.u_win.fifo_out_valid && u_dut.u_win.head.last && (u_dut.u_win.win_o.id == id);
       end
       11: begin
         return u_dut.u_win.data_valid_q && (u_dut.u_win.rd.issued >= 50) &&
@@ -486,6 +486,7 @@ module tb_ring;
     flush_armed = 0;
     flush_left = 0;
     flush = 1'b0;
+    ring_flush = 1'b0;
     flushes_fd = $fopen("flushes_applied.txt", "w");
     if (stim_fd == 0) $fatal(1, "stim.txt missing");
     cycle = 0;
@@ -585,6 +586,7 @@ module tb_ring;
         next_upset++;
       end
 
+      ring_flush = flush && rst_n;
       if (flush_left != 0) flush_left--;
       if (!rst_n) flush_left = 0;
       if (flush_left == 0 && flush_armed && flush_ready(flush_kind[next_flush])) begin
@@ -607,7 +609,7 @@ module tb_ring;
 
       if (taken) pass_valid = 1'b0;
       taken = 0;
-      if (flush) begin
+      if (ring_flush) begin
         in_frame = 0;
         offered  = 0;
       end
