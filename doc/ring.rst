@@ -12,11 +12,13 @@ record to ``lh_out``. ``lh_ring_log`` keeps the double errors that the readers f
 Writes
 ------
 
-The packer holds the four lanes and a saturation bit per channel. A beat of sample ``s``
-loads lane ``s mod 4``. The lane-3 beat goes straight into the word, which is encoded and wins
-the port of word ``(s >> 2) mod 1024`` in the cycle of ``smp_valid_i``, ahead of any read. The
-RAM writes it in the next cycle (see Macro port). The saturation bit restarts on lane 0 and
-clears after the write. A missing lane keeps its old value.
+The ring registers the sample bus on entry (``smp_valid_q`` and ``smp_q``), and the packer
+works from that register, one cycle behind ``smp_i``. The packer holds the four lanes and a
+saturation bit per channel. A beat of sample ``s`` loads lane ``s mod 4``. The lane-3 beat goes
+straight into the word, which is encoded and wins the port of word ``(s >> 2) mod 1024`` in the
+cycle after its ``smp_valid_i``, ahead of any read. The RAM writes it in the next cycle (see
+Macro port). The saturation bit restarts on lane 0 and clears after the write. A missing lane
+keeps its old value.
 
 A channel-0 beat of lane 3 marks channels 1 to 11 as due, and each lane-3 beat clears its
 channel. The next channel-0 beat writes the word of every channel still due, all in its own
@@ -26,7 +28,10 @@ period, so its lane 3 is never missing.
 
 ``overrun_o`` is high in the cycle after a write when, in the write cycle, ``lock_valid_i`` was
 high and ``s - lock_sidx_i`` (mod 2^32, signed) was at least 4,096, with ``s`` the sample index
-of the lane-3 beat.
+of the lane-3 beat. The write cycle is the cycle after the beat's ``smp_valid_i``, so
+``overrun_o`` comes two cycles after it. The lock inputs are not registered with the sample,
+because the compare must see the lock that holds when the word is really overwritten, and
+``lh_sched`` takes ``overrun_o`` as the verdict on the lock it showed in the cycle before.
 
 Macro port
 ----------
@@ -42,16 +47,57 @@ from the sample register in ``lh_front`` through the packer's lane selection and
 the data inputs of twelve macros spread over the die, and the address and write enable muxes
 between the writer, the readers and the scrub missed too. The logic in front of the macros now
 ends at flops inside the ring. The per-channel encoders also removed the packer's lane
-selection from the write data path, which was not timed again after that change.
+selection from the write data path.
+
+The block budget lets ``smp_i`` arrive 7.5 ns into the cycle. From there the writer's decode
+fed the scrub span update, the bank arbitration and, through the grants, the window reader's
+voted read position, the pre-reader and the bank port registers, and in -R the raw readout's
+voted state. With ``lh_ring`` synthesized alone these paths missed by 2.2 ns in -C and 2.3 ns
+in -R, so the sample is now registered on entry and the writer starts from a flop. We timed
+the flow's synthesis of ``lh_ring`` alone with the block port budgets, at the slow corner, with
+wires estimated from a global placement and after ``repair_design``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - -C
+     - -R
+   * - Worst setup slack
+     - 0.996 ns
+     - 1.416 ns
+   * - Failing endpoints
+     - 0
+     - 0
+   * - Worst path
+     - ``lock_sidx_i`` to the overrun flop
+     - raw readout state to ``raw_o``
+   * - Slack from ``smp_i``, ``smp_valid_i``
+     - 7.490 ns, 6.090 ns
+     - 7.506 ns, 6.024 ns
+   * - Slack from ``win_ready_i``, ``flush_i``
+     - 2.053 ns, 9.675 ns
+     - 1.943 ns, 9.679 ns
+
+The full design has not been synthesized with this change.
 
 The write and every read reach the RAM one cycle after their grants, so the order of accesses
 on a port is the order of the grants. The scrub's cancel compare and the lock check look at the
 writer in its grant cycle. The lock check covers lane-3 beats only, because channel 0 has
 written the same word under the same check one period before a fill. A word is written in the
-cycle after the ``smp_valid_i`` of its lane-3 beat (or of the next channel-0 beat). Behind the
-port register and the output flops of ``lh_front`` that is the third cycle after the ADC beat.
-A log entry is added at the end of the fourth cycle after its grant. A reset in the cycle
-after a grant drops that access, since the bank's request flop is reset with the rest.
+second cycle after the ``smp_valid_i`` of its lane-3 beat (or of the next channel-0 beat).
+Behind the port register and the output flops of ``lh_front`` that is the fourth cycle after
+the ADC beat. A log entry is added at the end of the fourth cycle after its grant. A reset in
+the cycle after a grant drops that access, since the bank's request flop is reset with the
+rest, and a reset in the cycle after a beat drops the beat with the sample register.
+
+The sample register never lets a read overtake a write. The last word of a window is written
+at most two cycles after the channel-0 beat of period ``T + 1536`` reaches ``smp_i``. A pass
+is taken in that period at the earliest, and the window reader reads that word after the 128
+baseline reads and the 511 window reads before it. The first rewrite of a window is granted at
+least one cycle after ``now_i`` reaches ``T + 3587``, so every read granted before that period
+still reaches the RAM first, and the raw overrun rule (see Raw readout) holds as stated.
 
 Code
 ----
@@ -289,8 +335,8 @@ lane-3 beat is missing, so the span holds exactly the written words. All writes 
 have one address, and every ring updates its own span.
 
 A visit waits only while the writer or a reader holds its bank. The longest visit in the unit
-test, where a window stream and a baseline pre-read share a channel, is 262 cycles. Even if
-every visit took that long, a walk would last 3.2 M cycles (50 ms).
+test, where a window stream and a baseline pre-read share a channel, is 255 cycles. Even if
+every visit took that long, a walk would last 3.1 M cycles (49 ms).
 
 Error log
 ---------
@@ -329,7 +375,7 @@ covers these cases:
 * words never written since the reset, holding flipped bits, are skipped;
 * a single error is written back before a pass reads the word, which the pass then reads clean;
 * a double error is left in place and found again by the pass;
-* the writer rewrites a word with a single error 1 to 5 cycles after the scrub read, which
+* the writer rewrites a word with a single error 2 to 6 cycles after the scrub read, which
   cancels the write-back when the write comes before it;
 * a window read lands between the scrub read and its write-back.
 
@@ -423,7 +469,7 @@ cut readout may leave. A readout on a ready sink at the real writer rate must en
    * - First to last beat of a frame
      - 1,023
    * - Scrub walk at an interval of 5 cycles (61,440 without waits)
-     - 62,245 to 62,505
+     - 62,243 to 62,559
    * - Longest scrub visit, request to end
      - 255
    * - Raw readout on a ready sink, request to last beat, alone (case 6)
@@ -431,7 +477,7 @@ cut readout may leave. A readout on a ready sink at the real writer rate must en
    * - Raw readout in step with a pass on every channel, real writer rate (case 7)
      - 12,426
    * - Raw readout in step with the first batch, at 13 to 20 cycles per period (case 1)
-     - 12,987
+     - 12,986
    * - Words read ahead of the output, at most
      - 16
 
@@ -450,7 +496,7 @@ The log part of the run gives these counts, all checked against the model:
    * - Log case
      - Count
    * - Double errors reported by the four readers
-     - 946
+     - 943
    * - Cycles with a window and a baseline report together
      - 62
    * - Cycles with a raw readout report and another
@@ -458,13 +504,13 @@ The log part of the run gives these counts, all checked against the model:
    * - Scrub entries added (one of channel 11)
      - 7
    * - Raw readout entries added
-     - 56
+     - 55
    * - Reports lost to a full log before LOST was preset
      - 100
    * - Reports lost in the cycle of a read of a full log
-     - 45
+     - 44
    * - Losses that leave LOST at 65,535
-     - 475
+     - 472
    * - Reports of reads granted in the last cycles before a reset
      - 2
    * - Resets of a full log

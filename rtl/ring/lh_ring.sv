@@ -88,6 +88,8 @@ module lh_ring
 
   logic signed [SidxW-1:0] pass_age;  // periods since the trigger of the offered pass
   logic flush_q;
+  logic smp_valid_q;
+  lh_sample_t smp_q;
 
   // FLUSH
   // The scheduler's flush is registered once on entry and only this copy reaches the readers,
@@ -100,11 +102,27 @@ module lh_ring
     end
   end
 
+  // SAMPLE INPUT
+  // The sample bus is registered once on entry, so that the writer decode, the bank arbitration
+  // and the scrub spans start at a flop, and every ring write moves one cycle later. The lock
+  // inputs are not registered, so that the lock check sees the lock of the write cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      smp_valid_q <= 1'b0;
+    end else begin
+      smp_valid_q <= smp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (smp_valid_i) smp_q <= smp_i;
+  end
+
   lh_ring_pack u_pack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .smp_valid_i (smp_valid_i),
-      .smp_i       (smp_i),
+      .smp_valid_i (smp_valid_q),
+      .smp_i       (smp_q),
       .lock_valid_i(lock_valid_i),
       .lock_sidx_i (lock_sidx_i),
       .wr_mask_o   (wr_mask),

@@ -537,6 +537,11 @@ def main():
     n_fill = 0
     cover_fill_together = 0
     reports = []  # (edge that adds the entry, reader, ch, word) of every double error found
+    # The ring registers the sample bus on entry, so the writer works in each cycle from the beat
+    # of the cycle before and checks it against the lock of its own cycle. A waiting row holds
+    # the lock inputs of the row before it.
+    held_lock = (0, 0)
+    beat_q = None
     # The testbench releases reset one edge before its cycle 1, so the model starts at cycle 0.
     for cyc in range(0, last_cycle + 1):
         # A flip lands before the edge of its cycle, so a read granted a cycle earlier sees it.
@@ -553,8 +558,12 @@ def main():
         if cyc in accept_cycles:
             snapshots[cyc] = [dict(m) for m in mem]
         i = row_at.get(cyc)
-        rst_n, valid, ch, sidx, sample, sat, lock_valid, lock = \
-            stim[i][:8] if i is not None else (1, 0, 0, 0, 0, 0, 0, 0)
+        rst_n = stim[i][0] if i is not None else 1
+        if i is not None:
+            held_lock = tuple(stim[i][6:8])
+        lock_valid, lock = held_lock
+        valid, ch, sidx, sample, sat = beat_q if beat_q is not None else (0, 0, 0, 0, 0)
+        beat_q = tuple(stim[i][1:6]) if i is not None and rst_n and stim[i][1] else None
         if not rst_n:
             reset_cycles.append(cyc)
             lane = [[0] * 4 for _ in range(NUM_CH)]

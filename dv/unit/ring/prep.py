@@ -145,7 +145,8 @@ def scrub_segment(base):
             (row_of(3740), 2560, RAW_STALL, 6 * 1024 - 34, 2560 + 3586, 0xFC0, 0x03F, 0, 0)]
 
     # Cancellation. The writer waits at the lane-3 beat of each word until the scrub reads it,
-    # then writes it 1 to 5 cycles later. The first wait lasts until the second walk arrives.
+    # and the beat follows 1 to 5 cycles later. The ring registers the beat, so the word is
+    # written 2 to 6 cycles after the read. The first wait lasts until the second walk arrives.
     syncs = {}
     chans = [0, 1, 2, 3, 4, 5, 7, 8, 9, 10, 11, 0]
     for i, w in enumerate(SEG_CANCEL_WORDS):
