@@ -21,8 +21,9 @@ admission and nothing else.
      - Descriptor of the head record, straight from the output register.
    * - ``flush_o``
      - out
-     - High for ``FLUSH`` (16) cycles from the cycle after a watchdog expiry. It clears the
-       ring's pass readers, ``lh_fft`` and ``lh_of``.
+     - High for ``FLUSH`` (16) cycles from the cycle after a watchdog expiry, straight from a
+       register. The ring's pass readers, ``lh_fft`` and ``lh_of`` register it once more and
+       are cleared one cycle later.
    * - ``wdog_o``
      - out
      - One-cycle pulse in the first cycle of a flush, for CNT_WATCHDOG and IRQ_STATUS bit 4.
@@ -89,17 +90,21 @@ failed" and the values of its own run, and only the other passes in flight are c
 re-run whose channel an overrun has already made final is dropped like its other results and
 is not an expiry.
 
-An expiry empties the FIFO and loads the flush counter. Every id in flight, including one taken
-in the expiry cycle, is failed in ``lh_sched_pass`` with the retry rules. A first run turns into
-a waiting re-run and clears the baseline, saturated and uncorrectable values its stat may have
-left. A re-run turns final with "check failed" and zero values, and a pass of a discarded event
-is dropped. The holds of finished and dropped passes are given back through the same owed
+An expiry empties the FIFO and loads the flush counter, and ``flush_o`` is set from the next
+cycle on. Every id in flight, including one taken in the expiry cycle, is failed in
+``lh_sched_pass`` with the retry rules. A first run turns into a waiting re-run and clears the
+baseline, saturated and uncorrectable values its stat may have left. A re-run turns final with
+"check failed" and zero values, and a pass of a discarded event is dropped. The holds of finished and dropped passes are given back through the same owed
 releases as retries cancelled by an overrun. Several failures can arrive in one cycle, so
 ``check_fail_o`` pulses once per cycle from a small count of owed pulses.
 
-During the flush ``pass_valid_o`` is held low and the ring's ready is ignored. Holds and retry
-picks go on. After the flush the waiting re-runs are offered first, lowest pass id first, and
-the offer withdrawn at the expiry follows:
+The units that ``flush_o`` clears register it before they use it, and their flush runs in
+cycles ``e + 2`` to ``e + 17``. The scheduler's own flush (``flushing_q`` in the watchdog) is
+one cycle longer than ``flush_o`` and covers ``e + 1`` to ``e + 17``, so that no pass is offered
+before the units have left theirs. During it ``pass_valid_o`` is held low, the ring's ready is
+ignored, stats and results are dropped and the stall count stays at zero. The watchdog cannot
+expire in that time. Holds and retry picks go on. After the flush the waiting re-runs are
+offered first, lowest pass id first, and the offer withdrawn at the expiry follows:
 
 * A re-run offered and not taken at the expiry returns to the waiting re-runs with a mark
   (``id_behind_q``), and the pick takes a marked re-run only when no unmarked one waits.
@@ -323,12 +328,12 @@ The testbench reference follows these rules, which the specification leaves open
        and all by ``e + 8``.
    * - Flush
      - ``flush_o`` is high in cycles ``e + 1`` to ``e + 16`` and ``wdog_o`` in ``e + 1``. Stats
-       and results arriving in those cycles are ignored and no pass is offered. A re-run picked
-       during the flush is shown in ``e + 17``. A pass parked at ``e``, or by a hold answered
-       up to ``e + 16``, is shown in the first cycle from ``e + 17`` on in which no re-run
-       waits and none is picked or offered. The read deadline cuts a picked re-run or a parked
-       pass in the cycle it would withdraw a visible offer, but not a parked pass while a
-       re-run is picked or offered ahead of it.
+       and results arriving in cycles ``e + 1`` to ``e + 17`` are ignored and no pass is
+       offered in them. A re-run picked during that time is shown in ``e + 18``. A pass parked
+       at ``e``, or by a hold answered up to ``e + 17``, is shown in the first cycle from
+       ``e + 18`` on in which no re-run waits and none is picked or offered. The read deadline
+       cuts a picked re-run or a parked pass in the cycle it would withdraw a visible offer,
+       but not a parked pass while a re-run is picked or offered ahead of it.
 
 An overrun channel carries only the overrun flag and zero values, and later stats and results
 of its pass are dropped. ``EVENT_CYCLES`` is the number of cycles from the first pass taken to
@@ -444,7 +449,9 @@ The watchdog scenarios run behind the others, with the failure rates at zero:
 * a reset in the sixth cycle of a flush, followed by a trigger in the first cycle after reset
   (-C only).
 
-The bench drops every pass in flight and the ring's wait for an offer when ``flush_o`` rises.
+The bench ends the ring's wait for an offer when ``flush_o`` rises and drops every pass in
+flight one cycle later, as the ring does with its registered flush, so a stat or result due in
+the first cycle of ``flush_o`` still arrives and must be ignored.
 ``check.py`` keeps its own take-order list, stat marks and cycle count, predicts every expiry,
 the cycles of ``flush_o`` and ``wdog_o``, the failed passes with their records, pulses and
 releases, the picks after the flush and the cycle in which a parked pass is shown. With the

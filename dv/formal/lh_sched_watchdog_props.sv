@@ -16,6 +16,7 @@ module lh_sched_watchdog_props
     input logic res_ok_o,
     input logic expire_o,
     input logic flush_o,
+    input logic flushing_o,
     input logic wdog_o,
     // state tied to the harness
     input logic [CountW-1:0] count_q,
@@ -24,7 +25,7 @@ module lh_sched_watchdog_props
 );
 
   localparam int unsigned IdleW = $clog2(WdCycles + 2);
-  localparam int unsigned SinceW = $clog2(FlushCycles + 2);
+  localparam int unsigned SinceW = $clog2(FlushCycles + 3);
 
   logic progress;
   logic watching;
@@ -52,7 +53,8 @@ module lh_sched_watchdog_props
   end
 
   // CYCLES SINCE THE LAST EXPIRY
-  // Saturates one past the flush. A take clears the mark of an empty order.
+  // Saturates one past the scheduler's flush, which lasts one cycle longer than flush_o. A take
+  // clears the mark of an empty order.
   logic [SinceW-1:0] since_q;
   logic empty_q;
 
@@ -64,16 +66,18 @@ module lh_sched_watchdog_props
       since_q <= SinceW'(1);
       empty_q <= 1'b1;
     end else begin
-      if ((since_q != '0) && (since_q <= SinceW'(FlushCycles))) since_q <= since_q + 1'b1;
+      if ((since_q != '0) && (since_q <= SinceW'(FlushCycles + 1))) since_q <= since_q + 1'b1;
       if (take_i) empty_q <= 1'b0;
     end
   end
 
   logic in_flush;
+  logic in_flushing;
   logic after_flush;
 
   assign in_flush = (since_q != '0) && (since_q <= SinceW'(FlushCycles));
-  assign after_flush = empty_q && !in_flush;
+  assign in_flushing = (since_q != '0) && (since_q <= SinceW'(FlushCycles + 1));
+  assign after_flush = empty_q && !in_flushing;
 
   // PROPERTIES
 `ifdef FORMAL
@@ -85,7 +89,7 @@ module lh_sched_watchdog_props
     if (init_q) assume (!rst_ni);
     if (rst_ni) begin
       assume (!take_i || offered_i);
-      assume (!offered_i || !flush_o);
+      assume (!offered_i || !flushing_o);
       assume (!take_i || (flight_q < (PassIdW + 1)'(NumIds)));
     end
   end
@@ -94,6 +98,7 @@ module lh_sched_watchdog_props
     if (rst_ni) begin
 `ifdef WDOG_FLUSH
       assert (flush_o == in_flush);
+      assert (flushing_o == in_flushing);
       assert (wdog_o == (since_q == SinceW'(1)));
 `endif
 `ifdef WDOG_EMPTY
@@ -109,7 +114,8 @@ module lh_sched_watchdog_props
       assert ((wr_q - res_rd_q) == PtrW'(flight_q));
 `endif
 `ifdef WDOG_QUIET
-      assert (!flush_o || (!expire_o && !stat_ok_o && !res_ok_o));
+      assert (!flushing_o || (!expire_o && !stat_ok_o && !res_ok_o));
+      assert (!flushing_o || (count_q == '0));
 `endif
     end
   end
@@ -117,11 +123,13 @@ module lh_sched_watchdog_props
   WdogTakeOffered: assume property (@(posedge clk_i) disable iff (!rst_ni)
       take_i |-> offered_i);
   WdogNoOfferInFlush: assume property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_o |-> !offered_i);
+      flushing_o |-> !offered_i);
   WdogIdsLeft: assume property (@(posedge clk_i) disable iff (!rst_ni)
       take_i |-> flight_q < (PassIdW + 1)'(NumIds));
   WdogFlushLength: assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_o == in_flush);
+  WdogFlushingLength: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flushing_o == in_flushing);
   WdogPulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
       wdog_o == (since_q == SinceW'(1)));
   WdogEmptyAfterFlush: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -131,7 +139,9 @@ module lh_sched_watchdog_props
   WdogStallNotEarly: assert property (@(posedge clk_i) disable iff (!rst_ni)
       expire_o && !stat_valid_i && !res_valid_i |-> idle_q == IdleW'(WdCycles));
   WdogQuietInFlush: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_o |-> !expire_o && !stat_ok_o && !res_ok_o);
+      flushing_o |-> !expire_o && !stat_ok_o && !res_ok_o);
+  WdogCountHeldInFlush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flushing_o |-> count_q == '0);
   WdogCountTied: assert property (@(posedge clk_i) disable iff (!rst_ni)
       IdleW'(count_q) == idle_q);
   WdogFlightTied: assert property (@(posedge clk_i) disable iff (!rst_ni)

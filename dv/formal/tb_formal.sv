@@ -251,7 +251,7 @@ module tb_formal;
   logic res_ok;
   logic rerun_fail;
   logic expire;
-  logic flush;
+  logic flushing;
   logic hold_req;
   logic hold_done;
   logic hold_ok;
@@ -282,7 +282,7 @@ module tb_formal;
       .res_valid_i(res_ok),
       .res_i(res),
       .expire_i(expire),
-      .flush_i(flush),
+      .flush_i(flushing),
       .rerun_fail_o(rerun_fail),
       .hold_req_o(hold_req),
       .hold_set_o(),
@@ -313,7 +313,8 @@ module tb_formal;
       .stat_ok_o(stat_ok),
       .res_ok_o(res_ok),
       .expire_o(expire),
-      .flush_o(flush),
+      .flush_o(),
+      .flushing_o(flushing),
       .wdog_o()
   );
 
@@ -355,7 +356,7 @@ module tb_formal;
         taken.push_back(pass_cmd);
       end
 
-      if (!flush && !expire && (stall_left == 0)) begin
+      if (!flushing && !expire && (stall_left == 0)) begin
         if (statted < taken.size() && $urandom_range(19) == 0) begin
           stat_valid <= 1'b1;
           stat <= '0;
@@ -374,7 +375,7 @@ module tb_formal;
           res <= '0;
           res.id <= taken[statted].id;
         end
-      end else if (flush && ($urandom_range(7) == 0)) begin
+      end else if (flushing && ($urandom_range(7) == 0)) begin
         stat_valid <= $urandom_range(1) == 0;
         res_valid <= $urandom_range(1) == 0;
         stat <= '0;

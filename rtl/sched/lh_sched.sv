@@ -113,6 +113,7 @@ module lh_sched
   logic res_ok;
   logic rerun_fail;
   logic expire;
+  logic flushing;
 
   lh_sched_watchdog u_watchdog (
       .clk_i(clk_i),
@@ -129,6 +130,7 @@ module lh_sched
       .res_ok_o(res_ok),
       .expire_o(expire),
       .flush_o(flush_o),
+      .flushing_o(flushing),
       .wdog_o(wdog_o)
   );
 
@@ -231,7 +233,7 @@ module lh_sched
       .res_valid_i(res_ok),
       .res_i(res_q),
       .expire_i(expire),
-      .flush_i(flush_o),
+      .flush_i(flushing),
       .rerun_fail_o(rerun_fail),
       .hold_req_o(hold_req_o),
       .hold_set_o(hold_set_o),

@@ -21,6 +21,7 @@ module lh_sched_watchdog
     output logic               res_ok_o,      // result of the oldest pass with its stat in
     output logic               expire_o,
     output logic               flush_o,
+    output logic               flushing_o,    // the scheduler's own flush, one cycle longer
     output logic               wdog_o
 );
 
@@ -40,11 +41,10 @@ module lh_sched_watchdog
   logic stat_bad;
   logic res_bad;
   logic second_fail;
-  logic flushing;
   logic progress;
   logic expire;
+  logic flushing;
 
-  assign flushing = flush_o;
   assign stat_wait = (stat_rd_q != wr_q);
   assign res_wait = (res_rd_q != wr_q);
   assign res_ready = (res_rd_q != stat_rd_q);
@@ -113,15 +113,24 @@ module lh_sched_watchdog
   end
 
   // FLUSH
+  // The datapath units register flush_o once more before they use it, so their flush runs one
+  // cycle behind it. The scheduler therefore keeps its own flush one cycle longer, and offers no
+  // pass and accepts no stat or result until every unit has left its flush.
   logic [FlushW-1:0] flush_left_q;
+  logic flush_q;
+  logic flushing_q;
   logic wdog_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_left_q <= '0;
+      flush_q <= 1'b0;
+      flushing_q <= 1'b0;
       wdog_q <= 1'b0;
     end else begin
       wdog_q <= expire;
+      flush_q <= expire || (flush_left_q > FlushW'(1));
+      flushing_q <= expire || flush_q;
       if (expire) begin
         flush_left_q <= FlushW'(FlushCycles);
       end else if (flush_left_q != '0) begin
@@ -130,8 +139,10 @@ module lh_sched_watchdog
     end
   end
 
-  assign flush_o = (flush_left_q != '0);
-  assign wdog_o  = wdog_q;
+  assign flushing = flushing_q;
+  assign flush_o = flush_q;
+  assign flushing_o = flushing_q;
+  assign wdog_o = wdog_q;
 
   // ASSERTIONS
   logic [PtrW-1:0] flight_count;
@@ -148,7 +159,9 @@ module lh_sched_watchdog
   `LH_ASSERT(WdogNoTakeInFlush, flushing |-> !take_i && !offered_i, clk_i, rst_ni)
   `LH_ASSERT(WdogNoExpiryInFlush, flushing |-> !expire, clk_i, rst_ni)
   `LH_ASSERT(WdogTakeFits, take_i |-> (flight_count < PtrW'(NumIds)) || expire, clk_i, rst_ni)
-  `LH_ASSERT(WdogFlushFollows, expire |=> flush_o && wdog_o, clk_i, rst_ni)
+  `LH_ASSERT(WdogFlushFollows, expire |=> flush_o && flushing && wdog_o, clk_i, rst_ni)
+  `LH_ASSERT(WdogFlushInside, flush_o |-> flushing, clk_i, rst_ni)
+  `LH_ASSERT(WdogFlushTail, (flushing && !flush_o) |=> !flushing, clk_i, rst_ni)
   `LH_ASSERT(WdogPulseOnce, wdog_o |=> !wdog_o, clk_i, rst_ni)
   `LH_COVER(WdogOrderExpiry, stat_bad || res_bad, clk_i, rst_ni)
   `LH_COVER(WdogProgressExpiry, stalled, clk_i, rst_ni)

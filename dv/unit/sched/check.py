@@ -38,6 +38,7 @@ SETTLE_LAG = 1536 + 8 * 15 + 16  # every mark of a window has arrived by period 
 WD_CYCLES = 8192
 STORM_STARTS = 1024  # period starts since the last progress that only a bus fault gives
 FLUSH = 16
+SCHEDULER_FLUSH = FLUSH + 1  # the units register flush_o, so the scheduler waits one cycle more
 ARRIVAL_LAG = 1  # stats and results count in the cycle after they are on the ports
 NEVER = 1 << 62
 
@@ -1030,7 +1031,7 @@ class Checker:
         self.wd_due.append(cycle + 1)
         self.flush_due += [(cycle + 1, 1), (cycle + FLUSH + 1, 0)]
         self.flush_from = cycle + 1
-        self.flush_until = cycle + FLUSH
+        self.flush_until = cycle + SCHEDULER_FLUSH
         for event in self.slot_event:
             if event is not None and not event.finished():
                 event.expired = True

@@ -178,6 +178,7 @@ module sched_bench
   int storm_left = 0;  // cycles left in which every cycle opens a period
   logic swap_overrun = 1'b0;  // overrun in the cycle the swapped result counts
   logic flush_seen = 1'b0;
+  logic flush_drop = 1'b0;  // the ring drops its passes in the cycle after flush_o rises
   longint take_at[NumIds];
   longint now_offset = 0;  // added to the period count, to cross long pauses
 
@@ -431,6 +432,7 @@ module sched_bench
         storm_left = 0;
         swap_overrun = 1'b0;
         flush_seen = 1'b0;
+        flush_drop = 1'b0;
         now_offset = 0;
         offer_open = 1'b0;
         fail_runs.delete();
@@ -507,16 +509,21 @@ module sched_bench
         end
 
         // FLUSH
-        // The flush drops every pass in flight and the ring's wait for an offer, which is shown
-        // again after the flush.
+        // The ring registers flush_o before it uses it, so the passes in flight are dropped one
+        // cycle after flush_o rises, and stats and results due in the first cycle still come. The
+        // ring's wait for an offer ends at once, because no pass is offered during the flush.
         if (wdog) begin
           $fwrite(log_fd, "%0d WD\n", cycle);
+        end
+        if (flush_drop) begin
+          id_flight  = '0;
+          flush_drop = 1'b0;
         end
         if (flush != flush_seen) begin
           flush_seen = flush;
           $fwrite(log_fd, "%0d FL %0d\n", cycle, flush);
           if (flush) begin
-            id_flight = '0;
+            flush_drop = 1'b1;
             offer_open = 1'b0;
             accept_wait = -1;
             freeze = 0;
