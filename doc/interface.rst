@@ -158,7 +158,7 @@ Samples arrive time-multiplexed. A beat is a cycle with ``adc_valid_i`` high.
   the channel-0 beat that opens the next period. Its decimator sum adds nothing for that period
   and its ring lane keeps the value it held (the sample of that channel four periods earlier, or
   zero after reset). If the missing beat is the one of lane 3, the ring word is written in the
-  third cycle after the channel-0 beat that opens the next period, with lane 3 keeping its value
+  fourth cycle after the channel-0 beat that opens the next period, with lane 3 keeping its value
   in the same way. One word of every channel is therefore written every four periods whatever
   beats are missing, and no window can hold a word written before the last reset.
 
@@ -214,7 +214,7 @@ Ring buffers
 Every channel has a ring of 1,024 words of four samples, 4,096 samples deep. Sample ``s`` of
 a channel lives in word ``(s >> 2) mod 1024``, lane ``s mod 4``. A word holds four 14-bit
 samples and one saturation bit (the OR of ``adc_sat_i`` over the beats accepted for the word)
-under a (64,57) extended Hamming code. A word is written in the third cycle after the beat of
+under a (64,57) extended Hamming code. A word is written in the fourth cycle after the beat of
 its lane 3 is accepted, or, when that beat is missing, as described under ADC bus.
 
 A background scrub visits every word of every ring in address order, one visit every 32 cycles
@@ -385,13 +385,13 @@ any of these holds:
 At an expiry the datapath is flushed and the passes in flight fail:
 
 * The ring's pass readers, ``lh_fft`` and ``lh_of`` are cleared by a synchronous flush that
-  lasts ``FLUSH = 16`` cycles from ``e + 1``. It drops every pass, beat, verdict, coefficient
+  lasts ``FLUSH = 16`` cycles from ``e + 2``. It drops every pass, beat, verdict, coefficient
   read and result in flight and returns them to their state after reset. RAM contents, the ring
   writer, the scrub, the raw readout, the store and every counter are left as they are. A ring
-  read of a pass reader granted three or more cycles before the flush is still counted and
-  logged as a ring error where it finds one, and one granted in the two cycles before it is
-  dropped with its error. The scrub finds such a word again. The scheduler offers no pass
-  during the flush, and stats and results in those cycles are ignored.
+  read of a pass reader granted in cycle ``e - 1`` or earlier is still counted and logged as a
+  ring error where it finds one, and one granted in cycle ``e`` or ``e + 1`` is dropped with its
+  error. The scrub finds such a word again. The scheduler offers no pass from ``e + 1`` to
+  ``e + 17``, and stats and results in those cycles are ignored.
 * Every pass taken by the ring whose result has not been accepted by cycle ``e`` counts as a
   failed result accepted in cycle ``e``, with the rules of section Passes. A first run waits for
   its re-run, and a re-run becomes final with "check failed". Each counts in CNT_CHECK_FAIL as

@@ -117,8 +117,9 @@ Transform and filter
        ``cs_rerr_i`` marks an uncorrectable word. ``cs_rtag_i`` carries the set and word that
        the store read and the parity of the corrected payload.
    * - ``flush_i`` (lh_of)
-     - High for ``FlushCycles`` cycles. The filter drops everything in flight, ignores its
-       inputs and holds its outputs low, and returns to its state after reset.
+     - High for ``FlushCycles`` cycles. The filter registers it once, and in the following
+       ``FlushCycles`` cycles it drops everything in flight, ignores its inputs, holds its
+       outputs low and returns to its state after reset.
    * - ``chk_valid_o``, ``chk_o`` (lh_fft) to ``fchk_valid_i``, ``fchk_i`` (lh_of)
      - The energy and forward linear verdicts of a pass, in pass order, at most 40 cycles
        after its last inverse output. The filter holds the pass's result until it arrives.
@@ -176,8 +177,9 @@ Scheduler and output
    * - ``tmr_err_o`` (lh_sched, lh_cstore)
      - High in every cycle in which a voted copy of the unit differs, for CNT_TMR.
    * - ``flush_o`` (lh_sched) to ``flush_i`` (lh_ring, lh_fft, lh_of)
-     - High for ``FlushCycles`` cycles from the cycle after a watchdog expiry. No pass is
-       offered while it is high.
+     - High for ``FlushCycles`` cycles from the cycle after a watchdog expiry, driven by a
+       flop. Each unit registers it once before use, so the units flush one cycle later. No
+       pass is offered while it is high nor in the cycle after it falls.
    * - ``wdog_o`` (lh_sched) to ``wdog_i`` (lh_out)
      - One pulse per expiry, in the first cycle of the flush.
    * - ``cls_enable_o`` (lh_out) to ``enable_i`` (lh_class)
