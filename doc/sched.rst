@@ -165,7 +165,24 @@ registers ahead of the ports that index them.
   replaces, so no slot is read on the way in.
 * A channel cut by an overrun or a read deadline turns final at once and is cleared to the
   overrun flag in the next cycle, while the slot output already shows the flag. The stop from
-  the ring then loads one flag per channel.
+  the ring then loads one flag per channel. Updates to a cell in the cycle of its cut still
+  take place, because the cut clears the whole cell, so the stop stays off the field enables.
+* The results of a free slot are cleared for every start the queue tries (``slot_clear_o``),
+  before the overrun that can still cancel that start is known. A free slot is never read, so
+  a clear without a start changes no record. The clear loads every cell of the slot and would
+  otherwise wait for ``overrun_i``.
+* The read deadline is compared for the started event, the held event, every pass id and
+  the held re-run in parallel. The start and the retry pick, which depend on ``overrun_i``,
+  only select one of the results.
+* The arrival sequence counter and its successor (``u_seq_plus``) are loaded from the
+  registered arrival, and ``seq_next_o`` shows the successor in the cycle after an arrival,
+  as before. A counter enabled by ``evt_valid_i`` missed the 7.5 ns input budget by 2.1 ns,
+  because synthesis put the enable at the start of the carry chain. The record sequence
+  counter is built the same way from the registered handshake (``u_out_sent``), and a record
+  loaded in the cycle after a handshake takes the successor.
+* ``T + StartLag + C`` is added in the decision stage from the registered charge, next to
+  ``B + C``, so that ``ch_en_i`` does not pass through the charge and a 32-bit add before its
+  register.
 * Queue window compares take the probe valid from its own register in the admission stage.
 
 Apart from the input register of stats and results, none of this changes a port cycle.
@@ -187,9 +204,18 @@ records, so these registers are triple-voted. Each group is one ``lh_tmr_reg`` w
    * - ``u_admit.u_seq``
      - ``lh_sched_admit``
      - arrival sequence counter
+   * - ``u_admit.u_seq_plus``
+     - ``lh_sched_admit``
+     - successor of the arrival sequence counter (``seq_q + 1``)
    * - ``u_queue.u_out_seq``
      - ``lh_sched_queue``
      - record sequence counter
+   * - ``u_queue.u_out_seq_plus``
+     - ``lh_sched_queue``
+     - successor of the record sequence counter (``out_seq_q + 1``)
+   * - ``u_queue.u_out_sent``
+     - ``lh_sched_queue``
+     - record handshake of the previous cycle, which loads both counters
    * - ``u_queue.u_ptr``
      - ``lh_sched_queue``
      - ``head_q``, ``tail_q``, ``open_q`` (start pointer), ``count_q``, ``open_count_q``,

@@ -74,6 +74,7 @@ module lh_sched
   logic [WorkW-1:0] active_charge;
   logic start;
   logic [SlotW-1:0] start_slot;
+  logic slot_clear;
   logic [NumCh-1:0] start_ch_en;
   logic [SidxW-1:0] start_t;
   logic [ChargeW-1:0] start_charge;
@@ -190,6 +191,7 @@ module lh_sched
       .disp_idle_i(disp_idle),
       .start_o(start),
       .start_slot_o(start_slot),
+      .slot_clear_o(slot_clear),
       .start_ch_en_o(start_ch_en),
       .start_t_o(start_t),
       .start_charge_o(start_charge),
@@ -218,6 +220,7 @@ module lh_sched
       .now_i(now_i),
       .start_i(start),
       .start_slot_i(start_slot),
+      .slot_clear_i(slot_clear),
       .start_ch_en_i(start_ch_en),
       .start_t_i(start_t),
       .start_charge_i(start_charge),

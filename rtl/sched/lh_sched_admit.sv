@@ -53,7 +53,6 @@ module lh_sched_admit
   logic [NumCh-1:0] ch_en_q;
   logic [ChargeW-1:0] charge_q;
   logic [SidxW-1:0] start_min_q;  // T + StartLag
-  logic [SidxW-1:0] start_min_fin_q;  // T + StartLag + C
   logic [SidxW-1:0] limit_q;  // latest start that still meets the deadline with the reserve
   logic [SidxW-1:0] win_lo_q;  // T - 512
   logic mark_q;
@@ -70,7 +69,6 @@ module lh_sched_admit
       ch_en_q <= '0;
       charge_q <= '0;
       start_min_q <= '0;
-      start_min_fin_q <= '0;
       limit_q <= '0;
       win_lo_q <= '0;
       mark_sidx_q <= '0;
@@ -84,7 +82,6 @@ module lh_sched_admit
         ch_en_q <= ch_en_i;
         charge_q <= charge;
         start_min_q <= evt_i.t + SidxW'(StartLag);
-        start_min_fin_q <= evt_i.t + SidxW'(StartLag) + SidxW'(charge);
         limit_q <= evt_i.t + SidxW'(DeadlineLag - RetryPeriods) - SidxW'(charge);
         win_lo_q <= evt_i.t - SidxW'(WinPre);
         probe_high_q <= evt_i.t + SidxW'(WinPre);
@@ -137,6 +134,7 @@ module lh_sched_admit
   logic [SidxW-1:0] diff_raise_limit[2];
   logic [SidxW-1:0] raise_fin[2];
   logic [SidxW-1:0] busy_fin;
+  logic [SidxW-1:0] start_min_fin;  // T + StartLag + C
   logic [SidxW-1:0] diff_busy_start;
   logic [SidxW-1:0] diff_busy_limit;
   logic [SidxW-1:0] diff_start_limit;
@@ -155,6 +153,7 @@ module lh_sched_admit
   assign raise_opt[0] = raise_base_q;
   assign raise_opt[1] = raise_with_evt_q;
   assign busy_fin = busy_q + SidxW'(charge_q);
+  assign start_min_fin = start_min_q + SidxW'(charge_q);
   assign diff_busy_start = busy_q - start_min_q;
   assign diff_busy_limit = busy_q - limit_q;
   assign diff_start_limit = start_min_q - limit_q;
@@ -179,7 +178,7 @@ module lh_sched_admit
         base_in_time[r] = diff_busy_limit[SidxW-1];
       end
       deadline_ok[r] = base_after_start[r] ? base_in_time[r] : diff_start_limit[SidxW-1];
-      finish[r] = base_after_start[r] ? base_fin[r] : start_min_fin_q;
+      finish[r] = base_after_start[r] ? base_fin[r] : start_min_fin;
     end
 
     assign admit_opt[r] = evt_q && deadline_ok[r] && raw_ok[r] && queue_free_i;
@@ -364,7 +363,13 @@ module lh_sched_admit
   assign probe_sidx_o = probe_high_q;
 
   // SEQUENCE COUNTER
+  // The counter and its successor are loaded from the arrival register, and the output shows
+  // the successor in the cycle after an arrival. A counter enabled by evt_valid_i itself
+  // failed setup, because synthesis put the enable at the start of the carry chain.
   logic [SeqW-1:0] seq_q;
+  logic [SeqW-1:0] seq_plus_q;  // seq_q + 1
+  logic seq_count_mismatch;
+  logic seq_plus_mismatch;
   logic mark_ch_unused;
 
   assign mark_ch_unused = ^mark_i.ch;
@@ -375,13 +380,26 @@ module lh_sched_admit
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(evt_valid_i),
-      .wdata_i(seq_q + 1'b1),
+      .we_i(evt_q),
+      .wdata_i(seq_plus_q),
       .q_o(seq_q),
-      .mismatch_o(seq_mismatch_o)
+      .mismatch_o(seq_count_mismatch)
   );
 
-  assign seq_next_o = seq_q;
+  lh_tmr_reg #(
+      .Width(SeqW),
+      .ResetValue(SeqW'(1))
+  ) u_seq_plus (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(evt_q),
+      .wdata_i(seq_plus_q + 1'b1),
+      .q_o(seq_plus_q),
+      .mismatch_o(seq_plus_mismatch)
+  );
+
+  assign seq_next_o = evt_q ? seq_plus_q : seq_q;
+  assign seq_mismatch_o = seq_count_mismatch || seq_plus_mismatch;
 
   // ASSERTIONS
   `LH_ASSERT(AdmitEvtMarkApart, !(evt_valid_i && mark_valid_i), clk_i, rst_ni)
@@ -389,5 +407,6 @@ module lh_sched_admit
              !(leave_valid_i && (leave_charge_i > pending_q + (admit ? WorkW'(charge_q) : '0))),
              clk_i, rst_ni)
   `LH_ASSERT_KNOWN(AdmitBusyKnown, busy_q, clk_i, rst_ni)
+  `LH_ASSERT(AdmitSeqPlus, seq_plus_q == seq_q + 1'b1, clk_i, rst_ni)
 
 endmodule

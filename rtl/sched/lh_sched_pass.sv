@@ -15,6 +15,7 @@ module lh_sched_pass
     input  logic          [   SidxW-1:0] now_i,
     // event start and overrun stop
     input  logic                         start_i,
+    input  logic                         slot_clear_i,
     input  logic          [   SlotW-1:0] start_slot_i,
     input  logic          [   NumCh-1:0] start_ch_en_i,
     input  logic          [   SidxW-1:0] start_t_i,
@@ -132,9 +133,11 @@ module lh_sched_pass
   logic pass_cut;
   logic event_cut;
   logic start_go;
-  logic [SidxW-1:0] late_t;
-  logic [SidxW-1:0] pass_late_diff;
+  logic [SidxW-1:0] start_late_diff;
+  logic [SidxW-1:0] event_late_diff;
   logic [SidxW-1:0] retry_late_diff;
+  logic [SidxW-1:0] id_late_diff[NumIds];
+  logic [NumIds-1:0] id_late;
   logic event_active;
   logic ready;  // the ring takes an offer
   logic [PassIdW:0] retry_count;
@@ -182,13 +185,20 @@ module lh_sched_pass
   // ring can take a command up to a frame after it is offered, so an offer at the window's last
   // period could still be pending when the window starts to be overwritten.
   assign start_go = start_i && (state_q == DispIdle);
-  assign late_t = start_go ? start_t_i : t_q;
-  assign pass_late_diff = now_i - late_t - SidxW'(DeadlineLag - PassPeriods);
-  assign retry_late_diff = now_i - (pick ? id_t_q[pick_id] : retry_t_q) -
-      SidxW'(DeadlineLag - PassPeriods);
 
-  assign retry_cut = (state_q == DispRetry) && retry_late_q;
-  assign pass_cut = (state_q == DispPass) && pass_late_q;
+  // Every candidate time is compared in parallel, and the start or the retry pick only selects
+  // a result, because both depend on overrun_i in the same cycle.
+  assign start_late_diff = now_i - start_t_i - SidxW'(DeadlineLag - PassPeriods);
+  assign event_late_diff = now_i - t_q - SidxW'(DeadlineLag - PassPeriods);
+  assign retry_late_diff = now_i - retry_t_q - SidxW'(DeadlineLag - PassPeriods);
+
+  for (genvar i = 0; i < NumIds; i++) begin : g_id_late
+    assign id_late_diff[i] = now_i - id_t_q[i] - SidxW'(DeadlineLag - PassPeriods);
+    assign id_late[i] = !id_late_diff[i][SidxW-1];
+  end
+
+  assign retry_cut  = (state_q == DispRetry) && retry_late_q;
+  assign pass_cut   = (state_q == DispPass) && pass_late_q;
 
   // A re-run offered and not taken at an expiry waits again, behind the re-runs the expiry makes.
   assign retry_back = expire_i && (state_q == DispRetry) && !retry_accept && !retry_cut;
@@ -352,8 +362,8 @@ module lh_sched_pass
       pass_late_q <= 1'b0;
       retry_late_q <= 1'b0;
     end else begin
-      pass_late_q <= !pass_late_diff[SidxW-1];
-      retry_late_q <= !retry_late_diff[SidxW-1];
+      pass_late_q <= start_go ? !start_late_diff[SidxW-1] : !event_late_diff[SidxW-1];
+      retry_late_q <= pick ? id_late[pick_id] : !retry_late_diff[SidxW-1];
       charge_q <= charge_d;
       if (start_go) begin
         slot_q  <= start_slot_i;
@@ -750,9 +760,6 @@ module lh_sched_pass
           slot_en_q[s] <= start_ch_en_i;
           slot_final_q[s] <= '0;
           slot_cut_q[s] <= '0;
-          for (int c = 0; c < NumCh; c++) begin
-            slot_res_q[s][c] <= '0;
-          end
         end else begin
           for (int c = 0; c < NumCh; c++) begin
             slot_cut_q[s][c] <= 1'b0;
@@ -781,24 +788,36 @@ module lh_sched_pass
               slot_res_q[s][c].chi2 <= '0;
               slot_res_q[s][c].delay <= '0;
               slot_res_q[s][c].baseline <= '0;
-            end else if (((stop_i && (stop_slot_i == SlotW'(s)) && slot_en_q[s][c]) ||
-                          (event_cut && (slot_q == SlotW'(s)) && mask_q[c]) ||
-                          (retry_cut && (id_slot_q[retry_id_q] == SlotW'(s)) &&
-                           (retry_ch_q == ChW'(c)))) && !slot_final_q[s][c]) begin
-              slot_final_q[s][c] <= 1'b1;
-              slot_cut_q[s][c] <= 1'b1;
-            end else if (retry_set && res_cell[s][c]) begin
-              slot_res_q[s][c].flags[ChFlagRetried] <= 1'b1;
-            end else if (wd_retry_cell[s][c]) begin
-              slot_res_q[s][c].flags[ChFlagRetried] <= 1'b1;
-              slot_res_q[s][c].flags[ChFlagSat] <= 1'b0;
-              slot_res_q[s][c].flags[ChFlagUncorr] <= 1'b0;
-              slot_res_q[s][c].baseline <= '0;
-            end else if (stat_apply && stat_cell[s][c]) begin
-              slot_res_q[s][c].baseline <= stat_i.baseline;
-              slot_res_q[s][c].flags[ChFlagSat] <= stat_i.sat;
-              slot_res_q[s][c].flags[ChFlagUncorr] <= stat_i.uncorr;
+            end else begin
+              // A cell cut here still takes the updates below, because the cut clears the
+              // whole cell in the next cycle. The stop then stays off the field enables.
+              if (((stop_i && (stop_slot_i == SlotW'(s)) && slot_en_q[s][c]) ||
+                   (event_cut && (slot_q == SlotW'(s)) && mask_q[c]) ||
+                   (retry_cut && (id_slot_q[retry_id_q] == SlotW'(s)) &&
+                    (retry_ch_q == ChW'(c)))) && !slot_final_q[s][c]) begin
+                slot_final_q[s][c] <= 1'b1;
+                slot_cut_q[s][c]   <= 1'b1;
+              end
+              if (retry_set && res_cell[s][c]) begin
+                slot_res_q[s][c].flags[ChFlagRetried] <= 1'b1;
+              end else if (wd_retry_cell[s][c]) begin
+                slot_res_q[s][c].flags[ChFlagRetried] <= 1'b1;
+                slot_res_q[s][c].flags[ChFlagSat] <= 1'b0;
+                slot_res_q[s][c].flags[ChFlagUncorr] <= 1'b0;
+                slot_res_q[s][c].baseline <= '0;
+              end else if (stat_apply && stat_cell[s][c]) begin
+                slot_res_q[s][c].baseline <= stat_i.baseline;
+                slot_res_q[s][c].flags[ChFlagSat] <= stat_i.sat;
+                slot_res_q[s][c].flags[ChFlagUncorr] <= stat_i.uncorr;
+              end
             end
+          end
+        end
+
+        // The clear comes last and wins over the updates above. It also comes with every start.
+        if (slot_clear_i && (start_slot_i == SlotW'(s))) begin
+          for (int c = 0; c < NumCh; c++) begin
+            slot_res_q[s][c] <= '0;
           end
         end
       end
@@ -918,6 +937,7 @@ module lh_sched_pass
 `endif
 
   `LH_ASSERT(PassStartIdle, start_i |-> (state_q == DispIdle), clk_i, rst_ni)
+  `LH_ASSERT(PassClearOnStart, start_i |-> slot_clear_i, clk_i, rst_ni)
   `LH_ASSERT(PassHoldAnswered, (state_q == DispHold) |-> hold_done_i, clk_i, rst_ni)
   `LH_ASSERT(PassNoStrayHoldDone, hold_done_i |-> (state_q == DispHold), clk_i, rst_ni)
   // An offer is held until taken, except where the read deadline withdraws it.

@@ -32,6 +32,7 @@ module lh_sched_queue
     input logic disp_idle_i,
     output logic start_o,
     output logic [SlotW-1:0] start_slot_o,
+    output logic slot_clear_o,  // the free slot of a start tried in this cycle may be cleared
     output logic [NumCh-1:0] start_ch_en_o,
     output logic [SidxW-1:0] start_t_o,
     output logic [ChargeW-1:0] start_charge_o,
@@ -300,6 +301,7 @@ module lh_sched_queue
   logic [SidxW-1:0] late_diff;
   logic slot_free;
   logic [SlotW-1:0] free_slot;
+  logic start_ready;
   logic start_go;
   logic open_advance;
 
@@ -333,11 +335,17 @@ module lh_sched_queue
     end
   end
 
-  assign start_go = eval_q && open_valid && !open_skip && (eval_idx_q == open_q) && opened_q &&
-      disp_idle_i && (late_at_start_q || slot_free) &&
+  assign start_ready = eval_q && open_valid && !open_skip && (eval_idx_q == open_q) &&
+      opened_q && disp_idle_i;
+  assign start_go = start_ready && (late_at_start_q || slot_free) &&
       !(overrun_waiting && (hit_idx_q == open_q));
   assign start_o = start_go && !late_at_start_q;
   assign start_slot_o = free_slot;
+
+  // The dispatcher clears the results of the free slot without waiting for the overrun that
+  // can still cancel the start, because that clear loads every cell of the slot. A free slot
+  // is never read, so clearing it for a start that does not happen changes no record.
+  assign slot_clear_o = start_ready && slot_free && !late_at_start_q;
   assign start_ch_en_o = ch_en_q[open_q];
   assign start_t_o = t_q[open_q];
   assign start_charge_o = charge_q[open_q];
@@ -557,7 +565,28 @@ module lh_sched_queue
   end
 
   // DESCRIPTOR
+  // The record counter and its successor are loaded in the cycle after the handshake, and a
+  // record loaded in that cycle takes the successor. A counter enabled by the handshake failed
+  // setup from rec_ready_i, because synthesis put the enable at the start of the carry chain.
   logic [SeqW-1:0] out_seq_q;
+  logic [SeqW-1:0] out_seq_plus_q;  // out_seq_q + 1
+  logic [SeqW-1:0] out_seq;
+  logic sent_q;  // handshake in the previous cycle
+  logic sent_mismatch;
+  logic out_seq_mismatch;
+  logic out_seq_plus_mismatch;
+
+  lh_tmr_reg #(
+      .Width(1),
+      .ResetValue(1'b0)
+  ) u_out_sent (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(1'b1),
+      .wdata_i(handshake),
+      .q_o(sent_q),
+      .mismatch_o(sent_mismatch)
+  );
 
   lh_tmr_reg #(
       .Width(SeqW),
@@ -565,11 +594,26 @@ module lh_sched_queue
   ) u_out_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .we_i(handshake),
-      .wdata_i(out_seq_q + 1'b1),
+      .we_i(sent_q),
+      .wdata_i(out_seq_plus_q),
       .q_o(out_seq_q),
-      .mismatch_o(seq_mismatch_o)
+      .mismatch_o(out_seq_mismatch)
   );
+
+  lh_tmr_reg #(
+      .Width(SeqW),
+      .ResetValue(SeqW'(1))
+  ) u_out_seq_plus (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .we_i(sent_q),
+      .wdata_i(out_seq_plus_q + 1'b1),
+      .q_o(out_seq_plus_q),
+      .mismatch_o(out_seq_plus_mismatch)
+  );
+
+  assign out_seq = sent_q ? out_seq_plus_q : out_seq_q;
+  assign seq_mismatch_o = sent_mismatch || out_seq_mismatch || out_seq_plus_mismatch;
 
   lh_rec_hdr_t hdr_d;
   lh_ch_result_t ch_d[NumCh];
@@ -621,7 +665,7 @@ module lh_sched_queue
 
   always_comb begin
     hdr_d = '0;
-    hdr_d.seq = out_seq_q;
+    hdr_d.seq = out_seq;
     if (record_event) begin
       hdr_d.rtype = RecEvent;
       hdr_d.cls = ClassInvalid;
@@ -690,6 +734,7 @@ module lh_sched_queue
   `LH_ASSERT(QueueRunOnlyHasRun, (count_q != '0) && !event_part |-> (head_run_count != '0), clk_i,
              rst_ni)
   `LH_ASSERT(QueueSlotFreeOnStart, start_o |-> slot_free, clk_i, rst_ni)
+  `LH_ASSERT(QueueClearOnStart, start_o |-> slot_clear_o, clk_i, rst_ni)
   `LH_ASSERT(QueueAdmitIsValid, arr_admit_i |-> arr_valid_i, clk_i, rst_ni)
   `LH_ASSERT(QueueFreeCount, queue_free_o == ((count_q + CountW'(alloc)) < CountW'(QueueDepth)),
              clk_i, rst_ni)
@@ -698,8 +743,9 @@ module lh_sched_queue
     `LH_ASSERT(QueueSelCopy, sel_copy[k] == head_sel_q, clk_i, rst_ni)
   end
   `LH_ASSERT(QueueOutMatchesHead,
-             out_valid_q |-> (out_event_q == event_part) && (rec_hdr_o.seq == out_seq_q), clk_i,
+             out_valid_q |-> (out_event_q == event_part) && (rec_hdr_o.seq == out_seq), clk_i,
              rst_ni)
+  `LH_ASSERT(QueueSeqPlus, out_seq_plus_q == out_seq_q + 1'b1, clk_i, rst_ni)
   `LH_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, {rec_hdr_o, rec_ch_flat}, clk_i,
                        rst_ni)
   `LH_ASSERT_KNOWN(RecValidKnown, rec_valid_o, clk_i, rst_ni)
