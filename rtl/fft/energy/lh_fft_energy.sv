@@ -70,20 +70,12 @@ module lh_fft_energy
   assign odd_sq  = win_odd_q * win_odd_q;
 
   // Reset and flush share one clear task, because the asynchronous reset must stay a branch
-  // of its own.
+  // of its own. Only the valid and first flags are cleared. The data registers behind them
+  // have no reset, which keeps them off the reset and flush trees.
   task automatic clear_window();
-    win_valid_q   <= 1'b0;
-    win_last_q    <= 1'b0;
-    win_id_q      <= '0;
-    win_even_q    <= '0;
-    win_odd_q     <= '0;
-    sq_valid_q    <= 1'b0;
-    sq_last_q     <= 1'b0;
-    sq_id_q       <= '0;
-    win_even_sq_q <= '0;
-    win_odd_sq_q  <= '0;
-    sx_acc_q      <= '0;
-    sx_first_q    <= 1'b1;
+    win_valid_q <= 1'b0;
+    sq_valid_q  <= 1'b0;
+    sx_first_q  <= 1'b1;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,24 +85,25 @@ module lh_fft_energy
       clear_window();
     end else begin
       win_valid_q <= win_valid_i;
-      if (win_valid_i) begin
-        win_last_q <= win_i.last;
-        win_id_q   <= win_i.id;
-        win_even_q <= win_i.x_even;
-        win_odd_q  <= win_i.x_odd;
-      end
-      sq_valid_q <= win_valid_q;
-      if (win_valid_q) begin
-        sq_last_q <= win_last_q;
-        sq_id_q <= win_id_q;
-        win_even_sq_q <= $unsigned(even_sq);
-        win_odd_sq_q <= $unsigned(odd_sq);
-      end
-      if (sq_valid_q) begin
-        sx_acc_q   <= sx_sum;
-        sx_first_q <= sq_last_q;
-      end
+      sq_valid_q  <= win_valid_q;
+      if (sq_valid_q) sx_first_q <= sq_last_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_valid_i) begin
+      win_last_q <= win_i.last;
+      win_id_q   <= win_i.id;
+      win_even_q <= win_i.x_even;
+      win_odd_q  <= win_i.x_odd;
+    end
+    if (win_valid_q) begin
+      sq_last_q <= win_last_q;
+      sq_id_q <= win_id_q;
+      win_even_sq_q <= $unsigned(even_sq);
+      win_odd_sq_q <= $unsigned(odd_sq);
+    end
+    if (sq_valid_q) sx_acc_q <= sx_sum;
   end
 
   // The two squares are added in the accumulator, to keep the adder out of the square's cycle.
@@ -239,30 +232,9 @@ module lh_fft_energy
 
   task automatic clear_forward_compare();
     fc1_valid_q <= 1'b0;
-    fc1_id_q    <= '0;
-    fc1_sumx_q  <= '0;
-    fc1_sx_q    <= '0;
-    fc1_root_q  <= '0;
-    fc1_ready_q <= 1'b0;
-    fc1_exp_q   <= '0;
-    fc1_bad_q   <= 1'b0;
     fct_valid_q <= 1'b0;
-    fct_id_q    <= '0;
-    fct_bad_q   <= 1'b0;
-    fct_tol_q   <= '0;
-    fct_energy_q <= '0;
-    fct_lhs_q   <= '0;
-    fct_right_q <= '0;
     fc2_valid_q <= 1'b0;
-    fc2_id_q    <= '0;
-    fc2_bad_q   <= 1'b0;
-    fc2_lo_q    <= '0;
-    fc2_hi_q    <= '0;
-    fc2_quot_q  <= '0;
-    fc2_rem_q   <= 1'b0;
     fc3_valid_q <= 1'b0;
-    fc3_id_q    <= '0;
-    fc3_fail_q  <= 1'b0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,40 +244,46 @@ module lh_fft_energy
       clear_forward_compare();
     end else begin
       fc1_valid_q <= fc_start;
-      if (fc_start) begin
-        // The tables are read here to keep their multiplexers off the tolerance path.
-        fc1_id_q    <= sumx_id;
-        fc1_sumx_q  <= sumx;
-        fc1_sx_q    <= sx_tab_q[sumx_id];
-        fc1_root_q  <= sx_root_tab_q[sumx_id];
-        fc1_ready_q <= sx_ready_q[sumx_id];
-        fc1_exp_q   <= ex;
-        fc1_bad_q   <= ex_bad;
-      end
-      // The tolerance is registered before the bounds, to split the shifts from the adds.
       fct_valid_q <= fc1_valid_q;
-      if (fc1_valid_q) begin
-        fct_id_q     <= fc1_id_q;
-        fct_bad_q    <= fc1_bad_q || !fc_range_ok || !fc1_ready_q;
-        fct_tol_q    <= fc_tol;
-        fct_energy_q <= fc_energy;
-        fct_lhs_q    <= CmpW'(fc1_sumx_q) << fc_left;
-        fct_right_q  <= fc_right;
-      end
       fc2_valid_q <= fct_valid_q;
-      if (fct_valid_q) begin
-        fc2_id_q   <= fct_id_q;
-        fc2_bad_q  <= fct_bad_q;
-        fc2_lo_q   <= $signed(fct_energy_q) - $signed(CmpW'(fct_tol_q));
-        fc2_hi_q   <= $signed(fct_energy_q) + $signed(CmpW'(fct_tol_q));
-        fc2_quot_q <= fc_quot;
-        fc2_rem_q  <= fc_rem;
-      end
       fc3_valid_q <= fc2_valid_q;
-      if (fc2_valid_q) begin
-        fc3_id_q   <= fc2_id_q;
-        fc3_fail_q <= fc2_bad_q || !fc_lower_ok || !fc_upper_ok;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fc_start) begin
+      // The tables are read here to keep their multiplexers off the tolerance path.
+      fc1_id_q    <= sumx_id;
+      fc1_sumx_q  <= sumx;
+      fc1_sx_q    <= sx_tab_q[sumx_id];
+      fc1_root_q  <= sx_root_tab_q[sumx_id];
+      fc1_ready_q <= sx_ready_q[sumx_id];
+      fc1_exp_q   <= ex;
+      fc1_bad_q   <= ex_bad;
+    end
+
+    // The tolerance is registered before the bounds, to split the shifts from the adds.
+    if (fc1_valid_q) begin
+      fct_id_q     <= fc1_id_q;
+      fct_bad_q    <= fc1_bad_q || !fc_range_ok || !fc1_ready_q;
+      fct_tol_q    <= fc_tol;
+      fct_energy_q <= fc_energy;
+      fct_lhs_q    <= CmpW'(fc1_sumx_q) << fc_left;
+      fct_right_q  <= fc_right;
+    end
+
+    if (fct_valid_q) begin
+      fc2_id_q   <= fct_id_q;
+      fc2_bad_q  <= fct_bad_q;
+      fc2_lo_q   <= $signed(fct_energy_q) - $signed(CmpW'(fct_tol_q));
+      fc2_hi_q   <= $signed(fct_energy_q) + $signed(CmpW'(fct_tol_q));
+      fc2_quot_q <= fc_quot;
+      fc2_rem_q  <= fc_rem;
+    end
+
+    if (fc2_valid_q) begin
+      fc3_id_q   <= fc2_id_q;
+      fc3_fail_q <= fc2_bad_q || !fc_lower_ok || !fc_upper_ok;
     end
   end
 
@@ -445,29 +423,9 @@ module lh_fft_energy
 
   task automatic clear_output_energy();
     os_valid_q   <= 1'b0;
-    os_last_q    <= 1'b0;
-    os_id_q      <= '0;
-    os_even_q    <= '0;
-    os_odd_q     <= '0;
-    os_exp_q     <= '0;
     op_valid_q   <= 1'b0;
-    op_last_q    <= 1'b0;
-    op_id_q      <= '0;
-    o_even_sq_q  <= '0;
-    o_odd_sq_q   <= '0;
-    op_offset_q  <= '0;
-    op_exp_q     <= '0;
     ot_valid_q   <= 1'b0;
-    ot_last_q    <= 1'b0;
-    ot_id_q      <= '0;
-    o_term_q     <= '0;
-    ot_over_q    <= 1'b0;
-    ot_exp_q     <= '0;
-    eout_acc_q   <= '0;
-    eout_carry_q <= 1'b0;
     eout_first_q <= 1'b1;
-    eout_over_q  <= 1'b0;
-    emax_q       <= '0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,37 +435,43 @@ module lh_fft_energy
       clear_output_energy();
     end else begin
       os_valid_q <= ysmp_valid_i;
-      if (ysmp_valid_i) begin
-        os_last_q <= ysmp_i.last;
-        os_id_q   <= ysmp_i.id;
-        os_even_q <= ysmp_i.y_even;
-        os_odd_q  <= ysmp_i.y_odd;
-        os_exp_q  <= ysmp_i.exp;
-      end
       op_valid_q <= os_valid_q;
-      if (os_valid_q) begin
-        op_last_q   <= os_last_q;
-        op_id_q     <= os_id_q;
-        o_even_sq_q <= $unsigned(o_even_sq);
-        o_odd_sq_q  <= $unsigned(o_odd_sq);
-        op_offset_q <= o_offset;
-        op_exp_q    <= os_exp_q;
-      end
       ot_valid_q <= op_valid_q;
-      if (op_valid_q) begin
-        ot_last_q <= op_last_q;
-        ot_id_q   <= op_id_q;
-        o_term_q  <= o_term;
-        ot_over_q <= o_over;
-        ot_exp_q  <= op_exp_q;
-      end
-      if (ot_valid_q) begin
-        eout_acc_q   <= eout_wide[EoutW-1:0];
-        eout_carry_q <= eout_carry;
-        eout_first_q <= ot_last_q;
-        eout_over_q  <= eout_over;
-        emax_q       <= emax_next;
-      end
+      if (ot_valid_q) eout_first_q <= ot_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ysmp_valid_i) begin
+      os_last_q <= ysmp_i.last;
+      os_id_q   <= ysmp_i.id;
+      os_even_q <= ysmp_i.y_even;
+      os_odd_q  <= ysmp_i.y_odd;
+      os_exp_q  <= ysmp_i.exp;
+    end
+
+    if (os_valid_q) begin
+      op_last_q   <= os_last_q;
+      op_id_q     <= os_id_q;
+      o_even_sq_q <= $unsigned(o_even_sq);
+      o_odd_sq_q  <= $unsigned(o_odd_sq);
+      op_offset_q <= o_offset;
+      op_exp_q    <= os_exp_q;
+    end
+
+    if (op_valid_q) begin
+      ot_last_q <= op_last_q;
+      ot_id_q   <= op_id_q;
+      o_term_q  <= o_term;
+      ot_over_q <= o_over;
+      ot_exp_q  <= op_exp_q;
+    end
+
+    if (ot_valid_q) begin
+      eout_acc_q   <= eout_wide[EoutW-1:0];
+      eout_carry_q <= eout_carry;
+      eout_over_q  <= eout_over;
+      emax_q       <= emax_next;
     end
   end
 
@@ -584,24 +548,10 @@ module lh_fft_energy
   assign ic_eout = CmpW'(ic1_eout_q);
 
   task automatic clear_inverse_compare();
-    ic_start_q     <= 1'b0;
-    ic_id_q        <= '0;
-    ic1_valid_q    <= 1'b0;
-    ic1_id_q       <= '0;
-    ic1_eout_q     <= '0;
-    ic1_over_q     <= 1'b0;
-    ic1_emax_q     <= '0;
-    ic1_ey_q       <= '0;
-    ic1_root_q     <= '0;
-    ic1_sy_q       <= '0;
-    ic2_valid_q    <= 1'b0;
-    ic2_id_q       <= '0;
-    ic2_bad_q      <= 1'b0;
-    ic2_fwd_fail_q <= 1'b0;
-    ic2_diff_q     <= '0;
-    ic2_tol_q      <= '0;
-    chk_valid_q    <= 1'b0;
-    chk_q          <= '0;
+    ic_start_q  <= 1'b0;
+    ic1_valid_q <= 1'b0;
+    ic2_valid_q <= 1'b0;
+    chk_valid_q <= 1'b0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -610,36 +560,42 @@ module lh_fft_energy
     end else if (flush_i) begin
       clear_inverse_compare();
     end else begin
-      ic_start_q <= ot_valid_q && ot_last_q;
-      ic_id_q <= ot_id_q;
+      ic_start_q  <= ot_valid_q && ot_last_q;
       ic1_valid_q <= ic_start_q;
-      if (ic_start_q) begin
-        // The tables are read here to keep their multiplexers off the tolerance path.
-        ic1_id_q   <= ic_id_q;
-        ic1_eout_q <= eout_carry_q ? '1 : eout_acc_q;
-        ic1_over_q <= eout_over_q;
-        ic1_emax_q <= emax_q;
-        ic1_ey_q   <= ey_tab_q[ic_id_q];
-        ic1_root_q <= ein_root_tab_q[ic_id_q];
-        ic1_sy_q   <= sy_tab_q[ic_id_q];
-      end
       ic2_valid_q <= ic1_valid_q;
-      if (ic1_valid_q) begin
-        ic2_id_q <= ic1_id_q;
-        ic2_bad_q      <= ic1_over_q || ey_bad_tab_q[ic1_id_q] || !ein_ready_q[ic1_id_q] ||
-            inv_fault_q[ic1_id_q];
-        ic2_fwd_fail_q <= ic_fwd_fail;
-        ic2_diff_q <= (ic_eout >= ic_ein) ? ic_eout - ic_ein : ic_ein - ic_eout;
-        ic2_tol_q <= ic_tol;
-      end
       chk_valid_q <= ic2_valid_q;
-      if (ic2_valid_q) begin
-        chk_q <= '{
-            id: ic2_id_q,
-            fwd_fail: ic2_fwd_fail_q,
-            inv_fail: ic2_bad_q || (ic2_diff_q > CmpW'(ic2_tol_q))
-        };
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ic_id_q <= ot_id_q;
+
+    if (ic_start_q) begin
+      // The tables are read here to keep their multiplexers off the tolerance path.
+      ic1_id_q   <= ic_id_q;
+      ic1_eout_q <= eout_carry_q ? '1 : eout_acc_q;
+      ic1_over_q <= eout_over_q;
+      ic1_emax_q <= emax_q;
+      ic1_ey_q   <= ey_tab_q[ic_id_q];
+      ic1_root_q <= ein_root_tab_q[ic_id_q];
+      ic1_sy_q   <= sy_tab_q[ic_id_q];
+    end
+
+    if (ic1_valid_q) begin
+      ic2_id_q <= ic1_id_q;
+      ic2_bad_q      <= ic1_over_q || ey_bad_tab_q[ic1_id_q] || !ein_ready_q[ic1_id_q] ||
+          inv_fault_q[ic1_id_q];
+      ic2_fwd_fail_q <= ic_fwd_fail;
+      ic2_diff_q <= (ic_eout >= ic_ein) ? ic_eout - ic_ein : ic_ein - ic_eout;
+      ic2_tol_q <= ic_tol;
+    end
+
+    if (ic2_valid_q) begin
+      chk_q <= '{
+          id: ic2_id_q,
+          fwd_fail: ic2_fwd_fail_q,
+          inv_fail: ic2_bad_q || (ic2_diff_q > CmpW'(ic2_tol_q))
+      };
     end
   end
 
@@ -647,19 +603,13 @@ module lh_fft_energy
   assign chk_o = chk_q;
 
   // PASS TABLES
+  // Every entry is read with its ready bit, and a pass that finds the bit low fails, so only the
+  // ready bits are cleared.
   task automatic clear_tables();
-    sx_tab_q       <= '0;
-    sx_root_tab_q  <= '0;
-    sx_ready_q     <= '0;
-    fwd_fail_q     <= '0;
-    fwd_ready_q    <= '0;
-    lin_fail_q     <= '0;
-    lin_ready_q    <= '0;
-    sy_tab_q       <= '0;
-    ein_root_tab_q <= '0;
-    ey_tab_q       <= '0;
-    ey_bad_tab_q   <= '0;
-    ein_ready_q    <= '0;
+    sx_ready_q  <= '0;
+    fwd_ready_q <= '0;
+    lin_ready_q <= '0;
+    ein_ready_q <= '0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -668,32 +618,13 @@ module lh_fft_energy
     end else if (flush_i) begin
       clear_tables();
     end else begin
-      if (sx_done) begin
-        sx_tab_q[sq_id_q]   <= sx_sum;
-        sx_ready_q[sq_id_q] <= 1'b0;
-      end
-      if (sx_root_done) begin
-        sx_root_tab_q[sx_root_id] <= sx_root;
-        sx_ready_q[sx_root_id]    <= 1'b1;
-      end
-      if (fc3_valid_q) begin
-        fwd_fail_q[fc3_id_q]  <= fc3_fail_q;
-        fwd_ready_q[fc3_id_q] <= 1'b1;
-      end
-      if (lin_done) begin
-        lin_fail_q[lin_id]  <= lin_fail;
-        lin_ready_q[lin_id] <= 1'b1;
-      end
-      if (sy_done) begin
-        sy_tab_q[sumy_id]     <= sumy;
-        ey_tab_q[sumy_id]     <= ey;
-        ey_bad_tab_q[sumy_id] <= ey_bad;
-        ein_ready_q[sumy_id]  <= 1'b0;
-      end
-      if (ein_root_done) begin
-        ein_root_tab_q[ein_root_id] <= ein_root;
-        ein_ready_q[ein_root_id]    <= 1'b1;
-      end
+      if (sx_done) sx_ready_q[sq_id_q] <= 1'b0;
+      if (sx_root_done) sx_ready_q[sx_root_id] <= 1'b1;
+      if (fc3_valid_q) fwd_ready_q[fc3_id_q] <= 1'b1;
+      if (lin_done) lin_ready_q[lin_id] <= 1'b1;
+      if (sy_done) ein_ready_q[sumy_id] <= 1'b0;
+      if (ein_root_done) ein_ready_q[ein_root_id] <= 1'b1;
+
       // a verdict frees its entries for the next pass with this id
       if (ic2_valid_q) begin
         fwd_ready_q[ic2_id_q] <= 1'b0;
@@ -701,6 +632,19 @@ module lh_fft_energy
         ein_ready_q[ic2_id_q] <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sx_done) sx_tab_q[sq_id_q] <= sx_sum;
+    if (sx_root_done) sx_root_tab_q[sx_root_id] <= sx_root;
+    if (fc3_valid_q) fwd_fail_q[fc3_id_q] <= fc3_fail_q;
+    if (lin_done) lin_fail_q[lin_id] <= lin_fail;
+    if (sy_done) begin
+      sy_tab_q[sumy_id]     <= sumy;
+      ey_tab_q[sumy_id]     <= ey;
+      ey_bad_tab_q[sumy_id] <= ey_bad;
+    end
+    if (ein_root_done) ein_root_tab_q[ein_root_id] <= ein_root;
   end
 
   // FRAME IDS

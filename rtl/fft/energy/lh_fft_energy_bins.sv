@@ -72,33 +72,13 @@ module lh_fft_energy_bins
   assign frame_exp = first_q ? sq_exp_q : exp_q;
   assign frame_exp_bad = !first_q && (exp_bad_q || (sq_exp_q != exp_q));
 
+  // Only the valid and first flags are cleared, and the data registers behind them have no
+  // reset.
   task automatic clear_stages();
     in_valid_q   <= 1'b0;
-    in_last_q    <= 1'b0;
-    in_edge_q    <= 1'b0;
-    in_id_q      <= '0;
-    in_re_q      <= '0;
-    in_im_q      <= '0;
-    in_exp_q     <= '0;
     part_valid_q <= 1'b0;
-    part_last_q  <= 1'b0;
-    part_edge_q  <= 1'b0;
-    part_id_q    <= '0;
-    re_hi_q      <= '0;
-    re_lo_q      <= '0;
-    im_hi_q      <= '0;
-    im_lo_q      <= '0;
-    part_exp_q   <= '0;
     sq_valid_q   <= 1'b0;
-    sq_last_q    <= 1'b0;
-    sq_id_q      <= '0;
-    sq_q         <= '0;
-    sq_exp_q     <= '0;
-    acc_q        <= '0;
     first_q      <= 1'b1;
-    exp_q        <= '0;
-    exp_bad_q    <= 1'b0;
-    frame_id_q   <= '0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,40 +87,46 @@ module lh_fft_energy_bins
     end else if (flush_i) begin
       clear_stages();
     end else begin
-      in_valid_q <= valid_i;
-      if (valid_i) begin
-        in_last_q <= last_i;
-        in_edge_q <= (bin_i == '0) || (bin_i == BinW'(EdgeBin));
-        in_id_q   <= id_i;
-        in_re_q   <= re_i;
-        in_im_q   <= im_i;
-        in_exp_q  <= exp_i;
-      end
+      in_valid_q   <= valid_i;
       part_valid_q <= in_valid_q;
-      if (in_valid_q) begin
-        part_last_q <= in_last_q;
-        part_edge_q <= in_edge_q;
-        part_id_q   <= in_id_q;
-        re_hi_q     <= $signed(in_re_q[PartW-1:LoW]) * in_re_q;
-        re_lo_q     <= $signed({1'b0, in_re_q[LoW-1:0]}) * in_re_q;
-        im_hi_q     <= $signed(in_im_q[PartW-1:LoW]) * in_im_q;
-        im_lo_q     <= $signed({1'b0, in_im_q[LoW-1:0]}) * in_im_q;
-        part_exp_q  <= in_exp_q;
-      end
-      sq_valid_q <= part_valid_q;
-      if (part_valid_q) begin
-        sq_last_q <= part_last_q;
-        sq_id_q   <= part_id_q;
-        sq_q      <= part_edge_q ? (PowerW + 1)'(power) : {power, 1'b0};
-        sq_exp_q  <= part_exp_q;
-      end
-      if (sq_valid_q) begin
-        acc_q      <= sum;
-        first_q    <= sq_last_q;
-        exp_q      <= frame_exp;
-        exp_bad_q  <= frame_exp_bad;
-        frame_id_q <= sq_id_q;
-      end
+      sq_valid_q   <= part_valid_q;
+      if (sq_valid_q) first_q <= sq_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      in_last_q <= last_i;
+      in_edge_q <= (bin_i == '0) || (bin_i == BinW'(EdgeBin));
+      in_id_q   <= id_i;
+      in_re_q   <= re_i;
+      in_im_q   <= im_i;
+      in_exp_q  <= exp_i;
+    end
+
+    if (in_valid_q) begin
+      part_last_q <= in_last_q;
+      part_edge_q <= in_edge_q;
+      part_id_q   <= in_id_q;
+      re_hi_q     <= $signed(in_re_q[PartW-1:LoW]) * in_re_q;
+      re_lo_q     <= $signed({1'b0, in_re_q[LoW-1:0]}) * in_re_q;
+      im_hi_q     <= $signed(in_im_q[PartW-1:LoW]) * in_im_q;
+      im_lo_q     <= $signed({1'b0, in_im_q[LoW-1:0]}) * in_im_q;
+      part_exp_q  <= in_exp_q;
+    end
+
+    if (part_valid_q) begin
+      sq_last_q <= part_last_q;
+      sq_id_q   <= part_id_q;
+      sq_q      <= part_edge_q ? (PowerW + 1)'(power) : {power, 1'b0};
+      sq_exp_q  <= part_exp_q;
+    end
+
+    if (sq_valid_q) begin
+      acc_q      <= sum;
+      exp_q      <= frame_exp;
+      exp_bad_q  <= frame_exp_bad;
+      frame_id_q <= sq_id_q;
     end
   end
 

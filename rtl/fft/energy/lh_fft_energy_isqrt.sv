@@ -38,14 +38,11 @@ module lh_fft_energy_isqrt #(
   assign trial = {root_q, 2'b01};
   assign fits = (rem_shifted >= trial);
 
+  // The operands have no reset, because done_o marks the only cycle in which they are read.
   task automatic clear_step();
     busy_q  <= 1'b0;
     done_q  <= 1'b0;
     count_q <= '0;
-    value_q <= '0;
-    rem_q   <= '0;
-    root_q  <= '0;
-    tag_q   <= '0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -58,20 +55,26 @@ module lh_fft_energy_isqrt #(
       if (start_i) begin
         busy_q  <= 1'b1;
         count_q <= CountW'(RootW);
-        value_q <= value_i;
-        rem_q   <= '0;
-        root_q  <= '0;
-        tag_q   <= tag_i;
       end else if (busy_q) begin
-        value_q <= value_q << 2;
-        rem_q   <= RootW'(fits ? rem_shifted - trial : rem_shifted);
-        root_q  <= {root_q[RootW-2:0], fits};
         count_q <= count_q - 1'b1;
         if (count_q == CountW'(1)) begin
           busy_q <= 1'b0;
           done_q <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      value_q <= value_i;
+      rem_q   <= '0;
+      root_q  <= '0;
+      tag_q   <= tag_i;
+    end else if (busy_q) begin
+      value_q <= value_q << 2;
+      rem_q   <= RootW'(fits ? rem_shifted - trial : rem_shifted);
+      root_q  <= {root_q[RootW-2:0], fits};
     end
   end
 

@@ -66,14 +66,12 @@ module lh_fft_energy_lin
   logic [NumIds-1:0][NumPoints-1:0][DiffW-1:0] sample_tab_q;
 
   // Reset and flush share one clear task, because the asynchronous reset must stay a branch
-  // of its own.
+  // of its own. Only the valid bits, the beat count and the first flag are cleared in this
+  // module. The data registers and the sample table have no reset, because every value is
+  // written by its pass before it is read.
   task automatic clear_window();
     win_valid_q <= 1'b0;
-    win_id_q    <= '0;
-    win_even_q  <= '0;
-    win_odd_q   <= '0;
     beat_q      <= '0;
-    win_beat_q  <= '0;
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,26 +81,19 @@ module lh_fft_energy_lin
       clear_window();
     end else begin
       win_valid_q <= win_valid_i;
-      if (win_valid_i) begin
-        win_id_q   <= win_i.id;
-        win_even_q <= win_i.x_even;
-        win_odd_q  <= win_i.x_odd;
-        win_beat_q <= beat_q;
-        beat_q     <= win_i.last ? '0 : beat_q + 1'b1;
-      end
+      if (win_valid_i) beat_q <= win_i.last ? '0 : beat_q + 1'b1;
     end
   end
 
-  task automatic clear_samples();
-    sample_tab_q <= '0;
-  endtask
+  always_ff @(posedge clk_i) begin
+    if (win_valid_i) begin
+      win_id_q   <= win_i.id;
+      win_even_q <= win_i.x_even;
+      win_odd_q  <= win_i.x_odd;
+      win_beat_q <= beat_q;
+    end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_samples();
-    end else if (flush_i) begin
-      clear_samples();
-    end else if (win_valid_q) begin
+    if (win_valid_q) begin
       for (int j = 0; j < NumPoints; j++) begin
         if (win_beat_q == Point[j][PhaseW-1:1]) begin
           sample_tab_q[win_id_q][j] <= Point[j][0] ? win_odd_q : win_even_q;
@@ -119,31 +110,24 @@ module lh_fft_energy_lin
   logic signed [XW-1:0] re0_q, im0_q;
   logic signed [ExpW-1:0] exp0_q;
 
-  task automatic clear_stage0();
-    v0_q    <= 1'b0;
-    last0_q <= 1'b0;
-    id0_q   <= '0;
-    bin0_q  <= '0;
-    re0_q   <= '0;
-    im0_q   <= '0;
-    exp0_q  <= '0;
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage0();
+      v0_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage0();
+      v0_q <= 1'b0;
     end else begin
       v0_q <= xbin_valid_i;
-      if (xbin_valid_i) begin
-        last0_q <= xbin_i.last;
-        id0_q   <= xbin_i.id;
-        bin0_q  <= xbin_i.bin;
-        re0_q   <= xbin_i.re;
-        im0_q   <= xbin_i.im;
-        exp0_q  <= xbin_i.exp;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xbin_valid_i) begin
+      last0_q <= xbin_i.last;
+      id0_q   <= xbin_i.id;
+      bin0_q  <= xbin_i.bin;
+      re0_q   <= xbin_i.re;
+      im0_q   <= xbin_i.im;
+      exp0_q  <= xbin_i.exp;
     end
   end
 
@@ -162,37 +146,27 @@ module lh_fft_energy_lin
 
   assign edge0 = (bin0_q == '0) || (bin0_q == BinW'(EdgeBin));
 
-  task automatic clear_stage1();
-    v1_q      <= 1'b0;
-    last1_q   <= 1'b0;
-    id1_q     <= '0;
-    re1_q     <= '0;
-    im1_q     <= '0;
-    exp1_q    <= '0;
-    edge1_q   <= 1'b0;
-    im_bad1_q <= 1'b0;
-    abs1_q    <= '0;
-    for (int j = 0; j < NumOdd; j++) phase1_q[j] <= '0;
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage1();
+      v1_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage1();
+      v1_q <= 1'b0;
     end else begin
       v1_q <= v0_q;
-      if (v0_q) begin
-        last1_q   <= last0_q;
-        id1_q     <= id0_q;
-        re1_q     <= re0_q;
-        im1_q     <= im0_q;
-        exp1_q    <= exp0_q;
-        edge1_q   <= edge0;
-        im_bad1_q <= edge0 && (im0_q != '0);
-        abs1_q    <= (AbsW + 1)'(magnitude(re0_q)) + (AbsW + 1)'(magnitude(im0_q));
-        for (int j = 0; j < NumOdd; j++) phase1_q[j] <= PhaseW'(bin0_q * OddPoint[j]);
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v0_q) begin
+      last1_q   <= last0_q;
+      id1_q     <= id0_q;
+      re1_q     <= re0_q;
+      im1_q     <= im0_q;
+      exp1_q    <= exp0_q;
+      edge1_q   <= edge0;
+      im_bad1_q <= edge0 && (im0_q != '0);
+      abs1_q    <= (AbsW + 1)'(magnitude(re0_q)) + (AbsW + 1)'(magnitude(im0_q));
+      for (int j = 0; j < NumOdd; j++) phase1_q[j] <= PhaseW'(bin0_q * OddPoint[j]);
     end
   end
 
@@ -208,42 +182,29 @@ module lh_fft_energy_lin
   cos_fold_t cos_fold2_q[NumOdd];
   cos_fold_t sin_fold2_q[NumOdd];
 
-  task automatic clear_stage2();
-    v2_q      <= 1'b0;
-    last2_q   <= 1'b0;
-    id2_q     <= '0;
-    re2_q     <= '0;
-    im2_q     <= '0;
-    exp2_q    <= '0;
-    edge2_q   <= 1'b0;
-    im_bad2_q <= 1'b0;
-    abs2_q    <= '0;
-    for (int j = 0; j < NumOdd; j++) begin
-      cos_fold2_q[j] <= '0;
-      sin_fold2_q[j] <= '0;
-    end
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage2();
+      v2_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage2();
+      v2_q <= 1'b0;
     end else begin
       v2_q <= v1_q;
-      if (v1_q) begin
-        last2_q   <= last1_q;
-        id2_q     <= id1_q;
-        re2_q     <= re1_q;
-        im2_q     <= im1_q;
-        exp2_q    <= exp1_q;
-        edge2_q   <= edge1_q;
-        im_bad2_q <= im_bad1_q;
-        abs2_q    <= abs1_q;
-        for (int j = 0; j < NumOdd; j++) begin
-          cos_fold2_q[j] <= cos_fold(phase1_q[j]);
-          sin_fold2_q[j] <= cos_fold(phase1_q[j] - PhaseW'(CosQuarter));
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v1_q) begin
+      last2_q   <= last1_q;
+      id2_q     <= id1_q;
+      re2_q     <= re1_q;
+      im2_q     <= im1_q;
+      exp2_q    <= exp1_q;
+      edge2_q   <= edge1_q;
+      im_bad2_q <= im_bad1_q;
+      abs2_q    <= abs1_q;
+      for (int j = 0; j < NumOdd; j++) begin
+        cos_fold2_q[j] <= cos_fold(phase1_q[j]);
+        sin_fold2_q[j] <= cos_fold(phase1_q[j] - PhaseW'(CosQuarter));
       end
     end
   end
@@ -260,42 +221,29 @@ module lh_fft_energy_lin
   trig_t cos3_q[NumOdd];
   trig_t sin3_q[NumOdd];
 
-  task automatic clear_stage3();
-    v3_q      <= 1'b0;
-    last3_q   <= 1'b0;
-    id3_q     <= '0;
-    re3_q     <= '0;
-    im3_q     <= '0;
-    exp3_q    <= '0;
-    edge3_q   <= 1'b0;
-    im_bad3_q <= 1'b0;
-    abs3_q    <= '0;
-    for (int j = 0; j < NumOdd; j++) begin
-      cos3_q[j] <= '0;
-      sin3_q[j] <= '0;
-    end
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage3();
+      v3_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage3();
+      v3_q <= 1'b0;
     end else begin
       v3_q <= v2_q;
-      if (v2_q) begin
-        last3_q   <= last2_q;
-        id3_q     <= id2_q;
-        re3_q     <= re2_q;
-        im3_q     <= im2_q;
-        exp3_q    <= exp2_q;
-        edge3_q   <= edge2_q;
-        im_bad3_q <= im_bad2_q;
-        abs3_q    <= abs2_q;
-        for (int j = 0; j < NumOdd; j++) begin
-          cos3_q[j] <= cos_folded(cos_fold2_q[j]);
-          sin3_q[j] <= cos_folded(sin_fold2_q[j]);
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v2_q) begin
+      last3_q   <= last2_q;
+      id3_q     <= id2_q;
+      re3_q     <= re2_q;
+      im3_q     <= im2_q;
+      exp3_q    <= exp2_q;
+      edge3_q   <= edge2_q;
+      im_bad3_q <= im_bad2_q;
+      abs3_q    <= abs2_q;
+      for (int j = 0; j < NumOdd; j++) begin
+        cos3_q[j] <= cos_folded(cos_fold2_q[j]);
+        sin3_q[j] <= cos_folded(sin_fold2_q[j]);
       end
     end
   end
@@ -314,44 +262,30 @@ module lh_fft_energy_lin
   logic signed [PartW-1:0] prod_s_hi4_q[NumOdd];
   logic signed [PartW-1:0] prod_s_lo4_q[NumOdd];
 
-  task automatic clear_stage4();
-    v4_q      <= 1'b0;
-    last4_q   <= 1'b0;
-    id4_q     <= '0;
-    re4_q     <= '0;
-    exp4_q    <= '0;
-    edge4_q   <= 1'b0;
-    im_bad4_q <= 1'b0;
-    abs4_q    <= '0;
-    for (int j = 0; j < NumOdd; j++) begin
-      prod_c_hi4_q[j] <= '0;
-      prod_c_lo4_q[j] <= '0;
-      prod_s_hi4_q[j] <= '0;
-      prod_s_lo4_q[j] <= '0;
-    end
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage4();
+      v4_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage4();
+      v4_q <= 1'b0;
     end else begin
       v4_q <= v3_q;
-      if (v3_q) begin
-        last4_q   <= last3_q;
-        id4_q     <= id3_q;
-        re4_q     <= re3_q;
-        exp4_q    <= exp3_q;
-        edge4_q   <= edge3_q;
-        im_bad4_q <= im_bad3_q;
-        abs4_q    <= abs3_q;
-        for (int j = 0; j < NumOdd; j++) begin
-          prod_c_hi4_q[j] <= $signed(re3_q[XW-1:LoW]) * cos3_q[j];
-          prod_c_lo4_q[j] <= $signed({1'b0, re3_q[LoW-1:0]}) * cos3_q[j];
-          prod_s_hi4_q[j] <= $signed(im3_q[XW-1:LoW]) * sin3_q[j];
-          prod_s_lo4_q[j] <= $signed({1'b0, im3_q[LoW-1:0]}) * sin3_q[j];
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v3_q) begin
+      last4_q   <= last3_q;
+      id4_q     <= id3_q;
+      re4_q     <= re3_q;
+      exp4_q    <= exp3_q;
+      edge4_q   <= edge3_q;
+      im_bad4_q <= im_bad3_q;
+      abs4_q    <= abs3_q;
+      for (int j = 0; j < NumOdd; j++) begin
+        prod_c_hi4_q[j] <= $signed(re3_q[XW-1:LoW]) * cos3_q[j];
+        prod_c_lo4_q[j] <= $signed({1'b0, re3_q[LoW-1:0]}) * cos3_q[j];
+        prod_s_hi4_q[j] <= $signed(im3_q[XW-1:LoW]) * sin3_q[j];
+        prod_s_lo4_q[j] <= $signed({1'b0, im3_q[LoW-1:0]}) * sin3_q[j];
       end
     end
   end
@@ -367,37 +301,28 @@ module lh_fft_energy_lin
   logic [AbsW:0] abs5_q;
   logic signed [TermW-1:0] term5_q[NumOdd];
 
-  task automatic clear_stage5();
-    v5_q      <= 1'b0;
-    last5_q   <= 1'b0;
-    id5_q     <= '0;
-    re5_q     <= '0;
-    exp5_q    <= '0;
-    edge5_q   <= 1'b0;
-    im_bad5_q <= 1'b0;
-    abs5_q    <= '0;
-    for (int j = 0; j < NumOdd; j++) term5_q[j] <= '0;
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_stage5();
+      v5_q <= 1'b0;
     end else if (flush_i) begin
-      clear_stage5();
+      v5_q <= 1'b0;
     end else begin
       v5_q <= v4_q;
-      if (v4_q) begin
-        last5_q   <= last4_q;
-        id5_q     <= id4_q;
-        re5_q     <= re4_q;
-        exp5_q    <= exp4_q;
-        edge5_q   <= edge4_q;
-        im_bad5_q <= im_bad4_q;
-        abs5_q    <= abs4_q;
-        for (int j = 0; j < NumOdd; j++) begin
-          term5_q[j] <= (TermW'(prod_c_hi4_q[j]) <<< LoW) + TermW'(prod_c_lo4_q[j]) -
-              (TermW'(prod_s_hi4_q[j]) <<< LoW) - TermW'(prod_s_lo4_q[j]);
-        end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v4_q) begin
+      last5_q   <= last4_q;
+      id5_q     <= id4_q;
+      re5_q     <= re4_q;
+      exp5_q    <= exp4_q;
+      edge5_q   <= edge4_q;
+      im_bad5_q <= im_bad4_q;
+      abs5_q    <= abs4_q;
+      for (int j = 0; j < NumOdd; j++) begin
+        term5_q[j] <= (TermW'(prod_c_hi4_q[j]) <<< LoW) + TermW'(prod_c_lo4_q[j]) -
+            (TermW'(prod_s_hi4_q[j]) <<< LoW) - TermW'(prod_s_lo4_q[j]);
       end
     end
   end
@@ -432,28 +357,23 @@ module lh_fft_energy_lin
 
   assign frame_done = v5_q && last5_q;
 
-  task automatic clear_sums();
-    for (int j = 0; j < NumOdd; j++) sum_q[j] <= '0;
-    re_sum_q   <= '0;
-    abs_sum_q  <= '0;
-    im_bad_q   <= 1'b0;
-    exp_q      <= '0;
-    first_q    <= 1'b1;
-    frame_id_q <= '0;
-  endtask
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_sums();
+      first_q <= 1'b1;
     end else if (flush_i) begin
-      clear_sums();
+      first_q <= 1'b1;
     end else if (v5_q) begin
+      first_q <= last5_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v5_q) begin
       for (int j = 0; j < NumOdd; j++) sum_q[j] <= sum_next[j];
       re_sum_q   <= re_sum_next;
       abs_sum_q  <= abs_sum_next;
       im_bad_q   <= im_bad_next;
       exp_q      <= exp_next;
-      first_q    <= last5_q;
       frame_id_q <= id5_q;
     end
   end
@@ -511,30 +431,9 @@ module lh_fft_energy_lin
 
   task automatic clear_compare();
     c1_valid_q <= 1'b0;
-    c1_id_q    <= '0;
-    c1_abs_q   <= '0;
-    c1_bad_q   <= 1'b0;
-    c1_exp_q   <= '0;
-    c1_root_q  <= '0;
-    c1_ready_q <= 1'b0;
     c2_valid_q <= 1'b0;
-    c2_id_q    <= '0;
-    c2_tol_q   <= '0;
-    c2_abs_q   <= '0;
-    c2_bad_q   <= 1'b0;
     c3_valid_q <= 1'b0;
-    c3_id_q    <= '0;
-    c3_bad_q   <= 1'b0;
     done_q     <= 1'b0;
-    id_q       <= '0;
-    fail_q     <= 1'b0;
-    for (int j = 0; j < NumPoints; j++) begin
-      c1_sum_q[j]   <= '0;
-      c2_sum_q[j]   <= '0;
-      c2_ref_q[j]   <= '0;
-      c3_dev_q[j]   <= '0;
-      c3_bound_q[j] <= '0;
-    end
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,43 +443,49 @@ module lh_fft_energy_lin
       clear_compare();
     end else begin
       c1_valid_q <= frame_done;
-      if (frame_done) begin
-        c1_id_q     <= id5_q;
-        c1_sum_q[0] <= SumW'(re_sum_next) <<< TwFrac;
-        for (int j = 0; j < NumOdd; j++) c1_sum_q[j+1] <= sum_next[j];
-        c1_abs_q   <= abs_sum_next;
-        c1_bad_q   <= im_bad_next;
-        c1_exp_q   <= exp_next;
-        c1_root_q  <= root_i[id5_q];
-        c1_ready_q <= root_ready_i[id5_q];
-      end
       c2_valid_q <= c1_valid_q;
-      if (c1_valid_q) begin
-        c2_id_q <= c1_id_q;
-        c2_tol_q <= (c_root_term << c_gain_shift) + (CmpW'(1) << c_floor_shift)
-                  + (CmpW'(1) << BiasShift);
-        c2_abs_q <= c1_abs_q;
-        c2_bad_q <= c1_bad_q || !c_range_ok || !c1_ready_q;
-        for (int j = 0; j < NumPoints; j++) begin
-          c2_sum_q[j] <= c1_sum_q[j];
-          c2_ref_q[j] <= CmpW'($signed(sample_tab_q[c1_id_q][j])) <<< c_unit_shift;
-        end
-      end
       c3_valid_q <= c2_valid_q;
-      if (c2_valid_q) begin
-        c3_id_q  <= c2_id_q;
-        c3_bad_q <= c2_bad_q;
-        for (int j = 0; j < NumPoints; j++) begin
-          c3_dev_q[j]   <= (c_diff[j][CmpW-1] ? -c_diff[j] : c_diff[j]) << 1;
-          // the table values for n = 0 are exact
-          c3_bound_q[j] <= (c2_tol_q << 1) + ((j == 0) ? '0 : CmpW'(c2_abs_q));
-        end
+      done_q     <= c3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frame_done) begin
+      c1_id_q     <= id5_q;
+      c1_sum_q[0] <= SumW'(re_sum_next) <<< TwFrac;
+      for (int j = 0; j < NumOdd; j++) c1_sum_q[j+1] <= sum_next[j];
+      c1_abs_q   <= abs_sum_next;
+      c1_bad_q   <= im_bad_next;
+      c1_exp_q   <= exp_next;
+      c1_root_q  <= root_i[id5_q];
+      c1_ready_q <= root_ready_i[id5_q];
+    end
+
+    if (c1_valid_q) begin
+      c2_id_q <= c1_id_q;
+      c2_tol_q <= (c_root_term << c_gain_shift) + (CmpW'(1) << c_floor_shift)
+                + (CmpW'(1) << BiasShift);
+      c2_abs_q <= c1_abs_q;
+      c2_bad_q <= c1_bad_q || !c_range_ok || !c1_ready_q;
+      for (int j = 0; j < NumPoints; j++) begin
+        c2_sum_q[j] <= c1_sum_q[j];
+        c2_ref_q[j] <= CmpW'($signed(sample_tab_q[c1_id_q][j])) <<< c_unit_shift;
       end
-      done_q <= c3_valid_q;
-      if (c3_valid_q) begin
-        id_q   <= c3_id_q;
-        fail_q <= c3_bad_q || (|c_over);
+    end
+
+    if (c2_valid_q) begin
+      c3_id_q  <= c2_id_q;
+      c3_bad_q <= c2_bad_q;
+      for (int j = 0; j < NumPoints; j++) begin
+        c3_dev_q[j]   <= (c_diff[j][CmpW-1] ? -c_diff[j] : c_diff[j]) << 1;
+        // the table values for n = 0 are exact
+        c3_bound_q[j] <= (c2_tol_q << 1) + ((j == 0) ? '0 : CmpW'(c2_abs_q));
       end
+    end
+
+    if (c3_valid_q) begin
+      id_q   <= c3_id_q;
+      fail_q <= c3_bad_q || (|c_over);
     end
   end
 
