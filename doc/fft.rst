@@ -217,19 +217,26 @@ inside, so for a flush high in cycles ``e + 1`` to ``e + 16`` the unit is flushe
 ``e + 2`` to ``e + 17``, in the same cycles as the ring's pass readers and ``lh_of``. No path
 leads from ``flush_i`` to an output port.
 
-Every register that is cleared by reset is cleared in every cycle of ``flush_q``, in the
-transform and in the energy and linear checks: the input state and counters, every tag and run
-register of the delay lines, the normalizers' peaks, the reorder buffer ownership and slot
-pipe, the output FIFO, the inverse split's beat, fill and read state, the accumulators, the
-pass tables and the verdict pipeline. The RAMs and the data registers are left alone, because
-no tag marks them valid afterwards. The registers behind the ports clear only at the first
-edge of the flush, so ``win_ready_o``, ``ybin_ready_o``, ``xbin_valid_o``, ``ysmp_valid_o`` and
-``chk_valid_o`` are masked at the top of the unit in every flushed cycle. The masks take a
-copy of ``flush_q`` of their own (``live_n_q``), held inverted so that synthesis keeps it
-apart. Behind the buffer tree of the clears they missed 64 MHz by 3.2 ns. The same copy masks
-``win_valid_i``, ``ybin_valid_i`` and ``xbin_ready_i`` on their way in, so a stage takes a beat
-exactly when its port does. The ready flops are cleared too, so the ports behave as after
-reset. A beat offered in the first
+Every register that is cleared by reset is cleared in every cycle of ``flush_q``. In the
+transform these are the input state and counters, every tag and run register of the delay
+lines, the normalizers' shifts, the reorder buffer ownership and slot pipe, the output FIFO and
+the inverse split's beat, fill and read state. In the energy and linear checks they are the
+valid bit of every stage, the first flags of the accumulators, the window beat count, the state
+of the two square roots, the self-check faults and the ready bits of the pass tables. The RAMs
+and the data registers are not flushed, because no valid bit or tag marks them valid
+afterwards. The peak registers of the normalizers have no reset, because every sub-block
+starts its peak afresh at position 0. In the checks the data registers have no reset either,
+and they include the accumulators, the window samples of the linear check and the pass
+tables. A pass writes its own samples before they are read, every table entry is read with
+its ready bit, and a verdict that finds that bit low fails.
+
+The registers behind the ports clear only at the first edge of the flush, so ``win_ready_o``,
+``ybin_ready_o``, ``xbin_valid_o``, ``ysmp_valid_o`` and ``chk_valid_o`` are masked at the top
+of the unit in every flushed cycle. The masks take a copy of ``flush_q`` of their own
+(``live_n_q``), held inverted so that synthesis keeps it apart. Behind the buffer tree of the
+clears they missed 64 MHz by 3.2 ns. The same copy masks ``win_valid_i``, ``ybin_valid_i`` and
+``xbin_ready_i`` on their way in, so a stage takes a beat exactly when its port does. The
+ready flops are cleared too, so the ports behave as after reset. A beat offered in the first
 cycle after the unit's flush is taken in the second. A pass cut by a flush gets no verdict,
 and a verdict still in the pipeline is dropped.
 

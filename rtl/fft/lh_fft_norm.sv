@@ -56,20 +56,22 @@ module lh_fft_norm
   assign sample_peak = q_mag(HelpW'(in_re_i)) | q_mag(HelpW'(in_im_i));
   assign block_peak = first ? sample_peak : (acc_q | sample_peak);
 
+  // Every sub-block starts its peak afresh at position 0, so the peaks have no reset. Until the
+  // first block is complete the shift is that of an unknown peak, which only invalid samples
+  // see.
+  always_ff @(posedge clk_i) begin
+    if (in_tag_i.valid) begin
+      acc_q <= block_peak;
+      if (last) peak_q <= block_peak;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q   <= '0;
-      peak_q  <= '0;
       shift_q <= '0;
     end else if (flush_i) begin
-      acc_q   <= '0;
-      peak_q  <= '0;
       shift_q <= '0;
     end else begin
-      if (in_tag_i.valid) begin
-        acc_q <= block_peak;
-        if (last) peak_q <= block_peak;
-      end
       shift_q <= norm_shift(peak_q);
     end
   end
