@@ -38,7 +38,7 @@ dont_use=$(print_var DONT_USE_CELLS)
 DESIGN="$design" NETLIST="$netlist" SRAM_LIBS="$sram_libs" SRAM_LEFS="$sram_lefs" \
   TECH_LEF="$platform/lef/sg13g2_tech.lef" SC_LEF="$platform/lef/sg13g2_stdcell.lef" \
   STDCELL_LIB="$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib" PLATFORM_DIR="$platform" \
-  DONT_USE_CELLS="$dont_use" REPAIR_TIMING="${REPAIR_TIMING:-0}" SDC="$root/syn/constraint.sdc" \
+  DONT_USE_CELLS="$dont_use" REPAIR_TIMING="${REPAIR_TIMING:-1}" SDC="$root/syn/constraint.sdc" \
   openroad -threads "$cores" -exit "$root/syn/timing.tcl" > "$work/timing.log" 2>&1 \
   || { tail -30 "$work/timing.log"; fail "placement or timing failed"; }
 
@@ -51,7 +51,7 @@ rows=$(grep -m1 '^macro rows: ' "$log" || true)
 buffered=$(awk '/^buffers added after the design repair: / {n = $NF} END {print n}' "$log")
 fanout=$(grep -m1 '^nets above a fanout of [0-9]*: 0$' "$log" || true)
 stages=repaired
-[ "${REPAIR_TIMING:-0}" = 1 ] && stages="repaired|timing repaired"
+[ "${REPAIR_TIMING:-1}" = 1 ] && stages="repaired|timing repaired"
 [ -n "$cells" ] && [ -n "$area" ] && [ -n "$floorplan" ] && [ -n "$rows" ] && [ -n "$buffered" ] \
   && [ -n "$fanout" ] \
   || fail "a figure is missing from the reports in $work"
@@ -77,7 +77,7 @@ for stage in "${names[@]}"; do
     "${failing} failing endpoints, ${placed} mm2 of cells and macros"
   grep "^$stage path [0-9]*: slack " "$log" | sed 's/^/  /'
   grep "^$stage unit " "$log" | sed 's/^/  /'
-  if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
+  if [ "$stage" = "${names[-1]}" ] && awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
     missed+=("worst setup slack ${slack} ns after the ${stage} step")
   fi
 done
