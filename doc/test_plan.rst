@@ -691,10 +691,12 @@ minutes of run time, shared between the two slots.
    * - ``wdog_flush``
      - ``lh_sched_watchdog``
      - After an expiry in cycle ``e``, ``flush_o`` is high in cycles ``e + 1`` to ``e + 16``
-       and low after, and ``wdog_o`` is high in cycle ``e + 1`` alone.
+       and low after, the scheduler's own flush is high in cycles ``e + 1`` to ``e + 17``,
+       and ``wdog_o`` is high in cycle ``e + 1`` alone.
      - abc pdr
      - unbounded
-     - flush one cycle short
+     - flush one cycle short, and (``wdog_flush_end``) the scheduler's flush ending with
+       ``flush_o``
    * - ``wdog_empty``
      - ``lh_sched_watchdog``
      - After the flush and before the next take, no stat or result is accepted, and every
@@ -714,7 +716,8 @@ minutes of run time, shared between the two slots.
      - an offer with nothing in flight is not watched
    * - ``wdog_quiet``
      - ``lh_sched_watchdog``
-     - During a flush nothing expires, and no stat or result is accepted.
+     - During the scheduler's flush (``e + 1`` to ``e + 17``) nothing expires, no stat or
+       result is accepted and the stall count is zero.
      - abc pdr
      - unbounded
      - a stat during a flush is an order expiry
@@ -801,7 +804,7 @@ Limits of what was run:
   ``tb_formal``. The raw readout of -R is not proved.
 * The dispatcher's deliberate fault (``sched_pass``) fails ``PassIdNotInFlight``, so the rule
   that a pass id is never reused while in flight has its own fault.
-* ``tb_formal`` was also run by hand on copies with each of the four watchdog faults. Each
+* ``tb_formal`` was also run by hand on copies with each of the first four watchdog faults. Each
   failed on its own property (``WdogFlushLength``, ``WdogEmptyAfterFlush``,
   ``WdogStallBound``, ``WdogQuietInFlush``), among others that the same fault breaks. These
   runs are not part of ``make formal``.
