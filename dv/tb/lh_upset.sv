@@ -30,7 +30,8 @@ module lh_upset
     ActFlipAt    = 5,  // register bit at an absolute cycle
     ActFlipClass = 6,  // register bit, a delay after the next classifier grant of the store
     ActFlipYbin  = 7,  // register bit at the Y beat of its pass whose bin the delay field holds
-    ActStorePass = 8   // store word bit, a delay after the issue of a pass
+    ActStorePass = 8,  // store word bit, a delay after the issue of a pass
+    ActStray     = 9   // forced stat and result, a delay after the issue of a pass
   } action_e;
 
   // ACTIONS FROM THE CASE
@@ -53,6 +54,11 @@ module lh_upset
   int pass_fd;
 
   // PASS TRACKING
+  localparam longint OfferWatch = 24;  // cycles after a watchdog pulse in which offers are logged
+  longint wdog_at = -OfferWatch - 1;
+  logic in_flight[4] = '{default: 1'b0};  // taken, no result seen and no expiry since
+  int newest_id = 0;
+  logic stray_on = 1'b0;  // the stat and result nets carry a forced stray
   longint id_t[4];
   int id_ch[4];
   int id_attempt[4];
@@ -144,7 +150,14 @@ module lh_upset
   task automatic monitor_passes();
     forever begin
       @(posedge clk_i);
-      if (tb_top.rst_n && `LH_UPSET_TOP.u_sched.wdog_o) $fdisplay(pass_fd, "W %0d", cycle_i);
+      if (tb_top.rst_n && `LH_UPSET_TOP.u_sched.wdog_o) begin
+        $fdisplay(pass_fd, "W %0d", cycle_i);
+        wdog_at = longint'(cycle_i);
+        foreach (in_flight[i]) in_flight[i] = 1'b0;
+      end
+      if (`LH_UPSET_TOP.pass_valid && longint'(cycle_i) - wdog_at <= OfferWatch) begin
+        $fdisplay(pass_fd, "O %0d", cycle_i);
+      end
       if (`LH_UPSET_TOP.pass_valid && `LH_UPSET_TOP.pass_ready) begin
         longint key;
         int id;
@@ -154,6 +167,8 @@ module lh_upset
         id_t[id] = longint'(`LH_UPSET_TOP.pass.t);
         id_ch[id] = int'(`LH_UPSET_TOP.pass.ch);
         id_attempt[id] = attempts[key];
+        in_flight[id] = 1'b1;
+        newest_id = id;
         $fdisplay(pass_fd, "P %0d %0d %0d %0d %0d", cycle_i, id, id_ch[id], id_t[id],
                   id_attempt[id]);
         foreach (act_kind[i]) begin
@@ -161,7 +176,7 @@ module lh_upset
               && act_t[i] == id_t[id]
               && act_ch[i] == id_ch[id] && act_attempt[i] == id_attempt[id]) begin
             act_id[i] = id;
-            if (act_kind[i] inside {ActFlip, ActStorePass}) begin
+            if (act_kind[i] inside {ActFlip, ActStorePass, ActStray}) begin
               act_due[i] = longint'(cycle_i) + act_delay[i];
             end
             armed.push_back(i);
@@ -173,6 +188,7 @@ module lh_upset
                   `LH_UPSET_TOP.stat.baseline, `LH_UPSET_TOP.stat.sat, `LH_UPSET_TOP.stat.uncorr,
                   `LH_UPSET_TOP.stat.check_fail);
       end
+      if (`LH_UPSET_TOP.res_valid && !stray_on) in_flight[int'(`LH_UPSET_TOP.res.id)] = 1'b0;
       if (`LH_UPSET_TOP.res_valid) begin
         $fdisplay(pass_fd, "R %0d %0d %0d %0d %0d %0d %0d", cycle_i, `LH_UPSET_TOP.res.id,
                   `LH_UPSET_TOP.res.amp, `LH_UPSET_TOP.res.chi2, `LH_UPSET_TOP.res.peak,
@@ -240,6 +256,69 @@ module lh_upset
           force `LH_UPSET_TOP.res = res_forced;
           res_action = i;
         end
+      end
+    end
+  end
+
+  // STRAY STATS AND RESULTS
+  // A chain starts in the first cycle from its due cycle in which neither a stat nor a result
+  // is on its way to the scheduler. In every cycle of its mask (bit 0 is that first cycle) a
+  // stat and a result of one pass id are forced, with every other field zero. The id is one
+  // that is not in flight or, with every id in flight, that of the newest take, which is never
+  // the oldest pass waiting for its result. Each stray is therefore an expiry unless the
+  // scheduler ignores it, and no stray result can make a channel final.
+  var type (`LH_UPSET_TOP.stat) stat_stray;
+  var type (`LH_UPSET_TOP.res) res_stray;
+  int stray_action = -1;
+  int stray_id;
+  longint stray_start;
+
+  always @(negedge clk_i) begin
+    // A released net keeps its forced value in this simulator until its driver next writes
+    // it, so the valid nets are forced low before the release.
+    if (stray_on) begin
+      force `LH_UPSET_TOP.stat_valid = 1'b0;
+      force `LH_UPSET_TOP.res_valid = 1'b0;
+      release `LH_UPSET_TOP.stat_valid;
+      release `LH_UPSET_TOP.stat;
+      release `LH_UPSET_TOP.res_valid;
+      release `LH_UPSET_TOP.res;
+      stray_on = 1'b0;
+    end
+
+    if (stray_action < 0) begin
+      foreach (armed[j]) begin
+        automatic int i = armed[j];
+        if (act_kind[i] == ActStray && !act_done[i] && act_due[i] >= 0
+            && longint'(cycle_i) >= act_due[i] && stray_action < 0
+            && !`LH_UPSET_TOP.stat_valid && !`LH_UPSET_TOP.res_valid) begin
+          stray_action = i;
+          stray_start  = longint'(cycle_i);
+          stray_id     = newest_id;
+          for (int k = 3; k >= 0; k--) begin
+            if (!in_flight[k]) stray_id = k;
+          end
+        end
+      end
+    end
+
+    if (stray_action >= 0) begin
+      automatic longint step = longint'(cycle_i) - stray_start;
+      if (step > 31) begin
+        act_done[stray_action] = 1'b1;
+        stray_action = -1;
+      end else if (((act_arg2[stray_action] >> step) & 1) != 0) begin
+        stat_stray = '0;
+        stat_stray.id = stray_id;
+        res_stray = '0;
+        res_stray.id = stray_id;
+        force `LH_UPSET_TOP.stat_valid = 1'b1;
+        force `LH_UPSET_TOP.stat = stat_stray;
+        force `LH_UPSET_TOP.res_valid = 1'b1;
+        force `LH_UPSET_TOP.res = res_stray;
+        stray_on = 1'b1;
+        $fdisplay(log_fd, "STRAY %0d %0d %0d %0d", act_index[stray_action], cycle_i, step,
+                  stray_id);
       end
     end
   end
@@ -312,7 +391,8 @@ module lh_upset
 `endif
       foreach (armed[j]) begin
         automatic int i = armed[j];
-        if (!act_done[i] && act_due[i] >= 0 && longint'(cycle_i) >= act_due[i]) begin
+        if (!act_done[i] && act_due[i] >= 0 && longint'(cycle_i) >= act_due[i]
+            && act_kind[i] != ActStray) begin
           int old;
           act_done[i] = 1'b1;
           case (act_kind[i])

@@ -477,6 +477,7 @@ def score_directed_passes(case_dir, burst_t, seen, problems, notes):
         forced.add((int(parts[2]), int(parts[3]), int(parts[4])))
     failures, found = uc.channel_failures(timeline, events, model_values=True)
     problems += found
+    problems += uc.quiet_offers(timeline)
 
     # failed checks and expiries of the directed events
     for (t, channel), runs in sorted(timeline["attempts"].items()):

@@ -114,6 +114,8 @@ TESTS = [
          events=(23, 23)),
     dict(name="coef_fetch_upsets", kind="upset", upset_kind="coef_fetch", upset_build=True,
          events=(9, 9)),
+    dict(name="wd_flush_window", kind="upset", upset_kind="flush_window", upset_build=True,
+         events=(16, 16)),
     dict(name="store_flips", kind="upset", upset_kind="store", events=(1, 1)),
     dict(name="store_unc_read", kind="upset", upset_kind="store_read", events=(1, 1)),
     dict(name="tmr_copies", kind="upset", upset_kind="tmr", upset_build=True, events=(2, 2)),

@@ -65,7 +65,7 @@ FLAG_RETRIED = 1 << 6
 FLAG_NO_PASS = 0x91         # no coefficients, overrun or disabled
 
 ACT_FLIP, ACT_YBIN, ACT_VERDICT, ACT_STORE, ACT_PEEK, ACT_FLIP_AT, ACT_FLIP_CLASS, \
-    ACT_FLIP_YBIN, ACT_STORE_PASS = range(9)
+    ACT_FLIP_YBIN, ACT_STORE_PASS, ACT_STRAY = range(10)
 PASS_ELEMENT = -2           # element of a register array picked by the pass id at its issue
 READ_ELEMENT = -3           # element of a FIFO's storage at its read pointer when flipped
 
@@ -727,6 +727,61 @@ def make_coef_fetch(case_dir, seed, registers, label):
     write_upsets(case_dir, actions, upsets, extra=dict(unusable=unusable))
 
 
+# FLUSH WINDOW
+# A chain of forced strays starts a random delay after the issue of a random channel's first
+# pass of its event, so its expiry meets the passes in flight at a random phase. Step k of a
+# chain reaches the scheduler k cycles after the first stray, which is the expiry. Steps 1 and
+# 17 and one step between them fall where the scheduler must ignore them. Every third chain
+# also has step 18, the first cycle after that span, which must expire again, and step 19,
+# which lies in the span of that second expiry.
+STRAY_SPAN = 4000           # cycles after the issue in which a chain starts
+STRAY_AGAIN_EVERY = 3
+STRAY_LAG_MAX = 8           # cycles from a stray to the watchdog pulse of its expiry
+
+
+def burst_onsets(rng, first, events, rate=500.0):
+    per_period = rate / physics.SAMPLE_RATE
+    onsets, onset = [], first + 200
+    for _ in range(events):
+        onset += rng.exponential(1.0 / per_period)
+        onsets.append(onset)
+    return onsets
+
+
+def make_flush_window(case_dir, seed, events, label):
+    rng, layout, stim, first = base_case(seed, holdoff=12)
+    pulses = [(onset, physics.event_amplitudes(rng, 400, 4000))
+              for onset in burst_onsets(rng, first, events)]
+    report = finish(case_dir, rng, layout, stim, pulses)
+    stim = json.loads((Path(case_dir) / "stim.json").read_text())
+    entries = [e for e in event_entries(report) if e["exact"]]
+    if len(entries) < STRAY_AGAIN_EVERY:
+        raise ValueError(f"{len(entries)} exactly predictable events, too few for the strays")
+
+    pick = np.random.default_rng(zlib.crc32(f"{label} strays {seed}".encode()))
+    actions, chains = [], []
+    for index, entry in enumerate(entries):
+        steps = [0, 1, int(pick.integers(2, QUIET_END)), QUIET_END]
+        if index % STRAY_AGAIN_EVERY == STRAY_AGAIN_EVERY - 1:
+            steps += [QUIET_END + 1, QUIET_END + 2]
+        channel = int(pick.integers(lm.NUM_CH))
+        delay = int(pick.integers(STRAY_SPAN))
+        actions.append(action(ACT_STRAY, index, entry["T"], channel, 1, delay, 0,
+                              sum(1 << step for step in steps)))
+        chains.append(dict(index=index, label=f"strays#{index}", seq=entry["seq"],
+                           T=entry["T"], channel=channel, delay=delay, steps=steps))
+
+    # every record is compared with the model told how each pass ended
+    mark_inexact(case_dir, {e["seq"] for e in event_entries(report)})
+    tail = tail_period(stim)
+    stim["apb"] += [[tail, "RX", REG_CNT_WATCHDOG, 0],
+                    [tail, "RX", REG_CNT_RETRY, 0],
+                    [tail, "RX", REG_CNT_CHECK_FAIL, 0],
+                    [tail, "R", REG_IRQ_STATUS, [IRQ_WATCHDOG, IRQ_WATCHDOG]]]
+    physics.write_stim(Path(case_dir) / "stim.json", stim)
+    write_upsets(case_dir, actions, chains, extra=dict(exact=[e["seq"] for e in entries]))
+
+
 # SIMULATION LOGS
 def read_passes(case_dir):
     """Per (T, channel): attempts in issue order with their results."""
@@ -754,7 +809,12 @@ def read_passes(case_dir):
     return passes
 
 
+# After an expiry in cycle e the ring's pass readers, the transform and the filter are flushed
+# in cycles e + 2 to e + 17, and the scheduler offers no pass and ignores stats and results in
+# cycles e + 1 to e + 17.
 FLUSH_CYCLES = 16
+FLUSH_START = 2
+QUIET_END = FLUSH_START + FLUSH_CYCLES - 1
 WD_CYCLES = 8192
 EXPIRY_REACH = 4            # cycles from an order break or a failed re-run to its expiry pulse
 BASELINE_BITS = 14
@@ -763,8 +823,9 @@ BASELINE_BITS = 14
 def pass_timeline(case_dir):
     """Every pass the ring took, in take order, judged by the watchdog's rules. A stat or
     result counts from the cycle after it is logged, because the scheduler registers it, and
-    an expiry logged by its pulse in cycle w happened in cycle w - 1. Returns the attempts per
-    (T, channel), the expiries and the stats or results that broke the order."""
+    an expiry logged by its pulse in cycle w happened in cycle w - 1. An offer counts in the
+    cycle it is logged. Returns the attempts per (T, channel), the expiries, the stats or
+    results that broke the order and the offers made while the scheduler had to stay quiet."""
     path = Path(case_dir) / "passes.txt"
     if not path.exists():
         return None
@@ -780,13 +841,19 @@ def pass_timeline(case_dir):
             events.append((values[0] + 1, 0, number, parts[0], values))
         elif parts[0] == "W":
             events.append((values[0] - 1, 1, number, "W", values))
+        elif parts[0] == "O":
+            events.append((values[0], 2, number, "O", values))
     events.sort()
 
     attempts = defaultdict(list)
-    flight, expiries, strays = [], [], []
-    flush_end = -1
+    flight, expiries, strays, offers = [], [], [], []
+    expiry_cycle = flush_end = -1
     last_progress = 0
     for cycle, _, _, kind, values in events:
+        if kind == "O":
+            if expiry_cycle < cycle <= flush_end:
+                offers.append(dict(cycle=cycle, expiry=expiry_cycle))
+            continue
         if kind == "P":
             _, pass_id, channel, t, attempt = values
             entry = dict(issue=values[0], id=pass_id, channel=channel, t=t, attempt=attempt,
@@ -801,7 +868,8 @@ def pass_timeline(case_dir):
                 entry.update(end="cut", expiry=cycle)
             flight = []
             expiries.append(expiry)
-            flush_end = cycle + FLUSH_CYCLES
+            expiry_cycle = cycle
+            flush_end = cycle + QUIET_END
             last_progress = flush_end
         elif cycle <= flush_end:
             continue
@@ -847,7 +915,14 @@ def pass_timeline(case_dir):
     for runs in attempts.values():
         for entry in runs:
             entry.setdefault("failed", False)
-    return dict(attempts=attempts, expiries=expiries, strays=strays)
+    return dict(attempts=attempts, expiries=expiries, strays=strays, offers=offers)
+
+
+def quiet_offers(timeline):
+    """Problems for the offers made in the cycles after an expiry in which none may be."""
+    return [f"pass offered in cycle {o['cycle']}, {o['cycle'] - o['expiry']} cycles after the "
+            f"expiry in cycle {o['expiry']}, where the scheduler must offer none until "
+            f"e + {QUIET_END + 1}" for o in timeline["offers"]]
 
 
 def run_values(entry):
@@ -1066,6 +1141,7 @@ def score_told(case_dir, test, plan, log, got, problems, notes, figures):
     seq_of = {w[4]: seq for seq, w in events.items()}
     failures, found = channel_failures(timeline, events, model_values=kind == "forced")
     problems += found
+    problems += quiet_offers(timeline)
 
     # causes: upsets in flip order, or forced verdicts
     flipped = flip_cycles(log)
@@ -1251,6 +1327,123 @@ def score_told(case_dir, test, plan, log, got, problems, notes, figures):
                         f"give {expected}")
 
 
+def score_flush_window(case_dir, plan, log, got, problems, notes, figures):
+    """Every chain must give exactly the expiries its steps call for, at the same lag after
+    their strays, and no other expiry may happen. Every record must equal the model told how
+    each pass ended, and the counters must agree with the pass log."""
+    timeline = pass_timeline(case_dir)
+    if timeline is None:
+        problems.append("the testbench wrote no pass log")
+        return
+    forced = defaultdict(dict)
+    for values in log["STRAY"]:
+        forced[int(values[0])][int(values[2])] = int(values[1])
+    pulses = sorted(e["pulse"] for e in timeline["expiries"])
+    cuts = {e["pulse"]: len(e["cut"]) for e in timeline["expiries"]}
+
+    # expiries of every chain
+    explained, lags = set(), Counter()
+    ignored = again = meeting = 0
+    for chain in plan["upsets"]:
+        label = f"{chain['label']} (SEQ {chain['seq']} channel {chain['channel']} " \
+                f"+{chain['delay']} cycles)"
+        steps = forced.get(chain["index"], {})
+        if sorted(steps) != sorted(chain["steps"]):
+            problems.append(f"{label}: strays forced at steps {sorted(steps)}, planned "
+                            f"{chain['steps']}")
+            continue
+        start = steps[0]
+        first = [p for p in pulses if start <= p <= start + STRAY_LAG_MAX]
+        if not first:
+            problems.append(f"{label}: the stray of cycle {start} was not an expiry")
+            continue
+        lag = first[0] - start
+        lags[lag] += 1
+        expiry = first[0] - 1
+        meeting += cuts[first[0]] > 0
+        want = {first[0]}
+        if QUIET_END + 1 in chain["steps"]:
+            want.add(first[0] + QUIET_END + 1)
+            again += 1
+        span = [p for p in pulses if start <= p <= start + max(chain["steps"]) + STRAY_LAG_MAX]
+        explained.update(span)
+        for pulse in span:
+            if pulse not in want:
+                problems.append(f"{label}: expiry pulse in cycle {pulse}, from the stray seen "
+                                f"in cycle e + {pulse - first[0]} after the expiry in cycle "
+                                f"e = {expiry}, which the scheduler must ignore")
+        for pulse in sorted(want - set(span)):
+            problems.append(f"{label}: the stray seen in cycle e + {pulse - first[0]} after "
+                            f"the expiry in cycle e = {expiry} was not an expiry")
+        ignored += sum(1 for step in chain["steps"] if step
+                       and (step <= QUIET_END or step > QUIET_END + 1))
+    if len(lags) > 1:
+        problems.append("expiry pulses follow their strays after different lags: "
+                        + ", ".join(f"{n} after {lag} cycles" for lag, n in sorted(lags.items())))
+    for pulse in pulses:
+        if pulse not in explained:
+            problems.append(f"expiry pulse in cycle {pulse} that no stray explains")
+    problems += quiet_offers(timeline)
+    notes.append(f"{len(plan['upsets'])} chains, {len(pulses)} expiries ({again} in the first "
+                 f"cycle after a quiet span), {ignored} strays ignored, {meeting} first "
+                 "expiries met passes in flight")
+    if not meeting:
+        problems.append("no chain met a pass in flight, so no flush cut one")
+
+    # clean data fails no check
+    for (t, channel), runs in sorted(timeline["attempts"].items()):
+        for run in runs:
+            if run["end"] == "result" and run["failed"]:
+                problems.append(f"T {t} channel {channel}: run {run['attempt']} failed a check "
+                                "on clean data")
+
+    # records against the model told how every pass ended
+    events = {seq: w for seq, w in got.items() if w[0] >> 28 == 1 and len(w) == lm.EVENT_WORDS}
+    failures, found = channel_failures(timeline, events, model_values=True)
+    problems += found
+    told = told_model(case_dir, failures, set())
+    exact = set(plan["extra"]["exact"])
+    compared, differing, shown = 0, [], []
+    for seq, (want, sure) in sorted(told.items()):
+        if seq not in got:
+            continue
+        if not sure:
+            if seq in exact:
+                problems.append(f"SEQ {seq}: the told model cannot predict it exactly")
+            continue
+        found = record_differences(f"SEQ {seq}", want, got[seq])
+        compared += 1
+        if found:
+            differing.append(seq)
+            shown += found[:6]
+    if differing:
+        problems.append(f"{len(differing)} record(s) differ from the told model, SEQ "
+                        + " ".join(map(str, differing)))
+        problems += shown[:40]
+    retried = len(failures)
+    checked = sum(1 for f in failures if f["failures"] == 2)
+    notes.append(f"{retried} channels re-run after a cut, {checked} re-runs cut as well, "
+                 f"{compared} records compared with the told model")
+
+    # counters
+    reads = defaultdict(list)
+    for line in (Path(case_dir) / "apb_reads.txt").read_text().splitlines():
+        parts = line.split()
+        reads[int(parts[2], 16)].append(int(parts[3], 16))
+    expected = len(plan["upsets"]) + again
+    if reads[REG_CNT_WATCHDOG] != [expected]:
+        problems.append(f"CNT_WATCHDOG read {reads[REG_CNT_WATCHDOG]}, the strays give "
+                        f"{expected}")
+    if reads[REG_CNT_RETRY] != [retried]:
+        problems.append(f"CNT_RETRY read {reads[REG_CNT_RETRY]}, the pass log gives {retried}")
+    if reads[REG_CNT_CHECK_FAIL] != [retried + checked]:
+        problems.append(f"CNT_CHECK_FAIL read {reads[REG_CNT_CHECK_FAIL]}, the pass log gives "
+                        f"{retried + checked}")
+    figures["expiries"] = len(pulses)
+    figures["strays_ignored"] = ignored
+    figures["cut_channels"] = retried + checked
+
+
 # SCORING
 def score(case_dir, test, seen):
     """Returns problems, notes and figures of one shard."""
@@ -1306,6 +1499,8 @@ def score(case_dir, test, seen):
         check_retry_count(case_dir, got, problems)
     elif kind in ("wd_stops", "coef_fetch", "forced"):
         score_told(case_dir, test, plan, log, got, problems, notes, figures)
+    elif kind == "flush_window":
+        score_flush_window(case_dir, plan, log, got, problems, notes, figures)
     elif kind == "dr7":
         score_dr7(plan["upsets"], passes, log, problems, notes, clean)
     elif kind == "dr11":
@@ -1370,7 +1565,7 @@ def score_campaign(case_dir, run_dir, upsets, log, clean):
     seen = read_records(run_dir / "records.txt")
     if timeline is None:
         found["problems"].append("the testbench wrote no pass log")
-        timeline = dict(attempts={}, expiries=[], strays=[])
+        timeline = dict(attempts={}, expiries=[], strays=[], offers=[])
     got = records_by_seq(seen)
 
     # records lost, repeated or out of sequence
@@ -1387,6 +1582,7 @@ def score_campaign(case_dir, run_dir, upsets, log, clean):
     events = {seq: w for seq, w in got.items() if w[0] >> 28 == 1 and len(w) >= lm.EVENT_WORDS}
     failures, open_runs = channel_failures(timeline, events, model_values=False)
     found["problems"] += open_runs
+    found["problems"] += quiet_offers(timeline)
     told = told_model(case_dir, failures, set())
     seq_of = {w[4]: seq for seq, w in clean.items() if len(w) >= lm.EVENT_WORDS}
 
@@ -1728,7 +1924,8 @@ def case_periods(kind, events, seed):
             "store_read": 1 + 3 * STORE_WALK_WAIT + 120,
             "tmr": 200 + events * (EVENT_SPACING + 4),
             "wd_stops": 200 + events * (1000 + STOP_CLEARANCE),
-            "coef_fetch": 200 + (len(FETCH_UPSETS) + 1) * (EVENT_SPACING + 4)}[kind]
+            "coef_fetch": 200 + (len(FETCH_UPSETS) + 1) * (EVENT_SPACING + 4),
+            "flush_window": 200 + events * 1000}[kind]
     return first + body + 4200
 
 
@@ -1746,6 +1943,7 @@ MAKERS = {
         read_registers(Path(a.registers).parent / "sequencers.txt"),
         read_registers(Path(a.registers).parent / "tmr_copies.txt"), a.label),
     "coef_fetch": lambda a, regs: make_coef_fetch(a.case_dir, a.seed, regs, a.label),
+    "flush_window": lambda a, regs: make_flush_window(a.case_dir, a.seed, a.events, a.label),
     "tmr": lambda a, regs: make_tmr(a.case_dir, a.seed, a.events,
                                     read_registers(Path(a.registers).parent / "tmr_copies.txt"),
                                     a.label, a.variant),
