@@ -21,8 +21,9 @@ admission and nothing else.
      - Descriptor of the head record, straight from the output register.
    * - ``flush_o``
      - out
-     - High for ``FLUSH`` (16) cycles from the cycle after a watchdog expiry. It clears the
-       ring's pass readers, ``lh_fft`` and ``lh_of``.
+     - High for ``FLUSH`` (16) cycles from the cycle after a watchdog expiry, straight from a
+       register. The ring's pass readers, ``lh_fft`` and ``lh_of`` register it once more and
+       are cleared one cycle later.
    * - ``wdog_o``
      - out
      - One-cycle pulse in the first cycle of a flush, for CNT_WATCHDOG and IRQ_STATUS bit 4.
@@ -89,17 +90,21 @@ failed" and the values of its own run, and only the other passes in flight are c
 re-run whose channel an overrun has already made final is dropped like its other results and
 is not an expiry.
 
-An expiry empties the FIFO and loads the flush counter. Every id in flight, including one taken
-in the expiry cycle, is failed in ``lh_sched_pass`` with the retry rules. A first run turns into
-a waiting re-run and clears the baseline, saturated and uncorrectable values its stat may have
-left. A re-run turns final with "check failed" and zero values, and a pass of a discarded event
-is dropped. The holds of finished and dropped passes are given back through the same owed
+An expiry empties the FIFO and loads the flush counter, and ``flush_o`` is set from the next
+cycle on. Every id in flight, including one taken in the expiry cycle, is failed in
+``lh_sched_pass`` with the retry rules. A first run turns into a waiting re-run and clears the
+baseline, saturated and uncorrectable values its stat may have left. A re-run turns final with
+"check failed" and zero values, and a pass of a discarded event is dropped. The holds of finished and dropped passes are given back through the same owed
 releases as retries cancelled by an overrun. Several failures can arrive in one cycle, so
 ``check_fail_o`` pulses once per cycle from a small count of owed pulses.
 
-During the flush ``pass_valid_o`` is held low and the ring's ready is ignored. Holds and retry
-picks go on. After the flush the waiting re-runs are offered first, lowest pass id first, and
-the offer withdrawn at the expiry follows:
+The units that ``flush_o`` clears register it before they use it, and their flush runs in
+cycles ``e + 2`` to ``e + 17``. The scheduler's own flush (``flushing_q`` in the watchdog) is
+one cycle longer than ``flush_o`` and covers ``e + 1`` to ``e + 17``, so that no pass is offered
+before the units have left theirs. During it ``pass_valid_o`` is held low, the ring's ready is
+ignored, stats and results are dropped and the stall count stays at zero. The watchdog cannot
+expire in that time. Holds and retry picks go on. After the flush the waiting re-runs are
+offered first, lowest pass id first, and the offer withdrawn at the expiry follows:
 
 * A re-run offered and not taken at the expiry returns to the waiting re-runs with a mark
   (``id_behind_q``), and the pick takes a marked re-run only when no unmarked one waits.
@@ -160,7 +165,24 @@ registers ahead of the ports that index them.
   replaces, so no slot is read on the way in.
 * A channel cut by an overrun or a read deadline turns final at once and is cleared to the
   overrun flag in the next cycle, while the slot output already shows the flag. The stop from
-  the ring then loads one flag per channel.
+  the ring then loads one flag per channel. Updates to a cell in the cycle of its cut still
+  take place, because the cut clears the whole cell, so the stop stays off the field enables.
+* The results of a free slot are cleared for every start the queue tries (``slot_clear_o``),
+  before the overrun that can still cancel that start is known. A free slot is never read, so
+  a clear without a start changes no record. The clear loads every cell of the slot and would
+  otherwise wait for ``overrun_i``.
+* The read deadline is compared for the started event, the held event, every pass id and
+  the held re-run in parallel. The start and the retry pick, which depend on ``overrun_i``,
+  only select one of the results.
+* The arrival sequence counter and its successor (``u_seq_plus``) are loaded from the
+  registered arrival, and ``seq_next_o`` shows the successor in the cycle after an arrival,
+  as before. A counter enabled by ``evt_valid_i`` missed the 7.5 ns input budget by 2.1 ns,
+  because synthesis put the enable at the start of the carry chain. The record sequence
+  counter is built the same way from the registered handshake (``u_out_sent``), and a record
+  loaded in the cycle after a handshake takes the successor.
+* ``T + StartLag + C`` is added in the decision stage from the registered charge, next to
+  ``B + C``, so that ``ch_en_i`` does not pass through the charge and a 32-bit add before its
+  register.
 * Queue window compares take the probe valid from its own register in the admission stage.
 
 Apart from the input register of stats and results, none of this changes a port cycle.
@@ -182,9 +204,18 @@ records, so these registers are triple-voted. Each group is one ``lh_tmr_reg`` w
    * - ``u_admit.u_seq``
      - ``lh_sched_admit``
      - arrival sequence counter
+   * - ``u_admit.u_seq_plus``
+     - ``lh_sched_admit``
+     - successor of the arrival sequence counter (``seq_q + 1``)
    * - ``u_queue.u_out_seq``
      - ``lh_sched_queue``
      - record sequence counter
+   * - ``u_queue.u_out_seq_plus``
+     - ``lh_sched_queue``
+     - successor of the record sequence counter (``out_seq_q + 1``)
+   * - ``u_queue.u_out_sent``
+     - ``lh_sched_queue``
+     - record handshake of the previous cycle, which loads both counters
    * - ``u_queue.u_ptr``
      - ``lh_sched_queue``
      - ``head_q``, ``tail_q``, ``open_q`` (start pointer), ``count_q``, ``open_count_q``,
@@ -323,12 +354,12 @@ The testbench reference follows these rules, which the specification leaves open
        and all by ``e + 8``.
    * - Flush
      - ``flush_o`` is high in cycles ``e + 1`` to ``e + 16`` and ``wdog_o`` in ``e + 1``. Stats
-       and results arriving in those cycles are ignored and no pass is offered. A re-run picked
-       during the flush is shown in ``e + 17``. A pass parked at ``e``, or by a hold answered
-       up to ``e + 16``, is shown in the first cycle from ``e + 17`` on in which no re-run
-       waits and none is picked or offered. The read deadline cuts a picked re-run or a parked
-       pass in the cycle it would withdraw a visible offer, but not a parked pass while a
-       re-run is picked or offered ahead of it.
+       and results arriving in cycles ``e + 1`` to ``e + 17`` are ignored and no pass is
+       offered in them. A re-run picked during that time is shown in ``e + 18``. A pass parked
+       at ``e``, or by a hold answered up to ``e + 17``, is shown in the first cycle from
+       ``e + 18`` on in which no re-run waits and none is picked or offered. The read deadline
+       cuts a picked re-run or a parked pass in the cycle it would withdraw a visible offer,
+       but not a parked pass while a re-run is picked or offered ahead of it.
 
 An overrun channel carries only the overrun flag and zero values, and later stats and results
 of its pass are dropped. ``EVENT_CYCLES`` is the number of cycles from the first pass taken to
@@ -444,7 +475,9 @@ The watchdog scenarios run behind the others, with the failure rates at zero:
 * a reset in the sixth cycle of a flush, followed by a trigger in the first cycle after reset
   (-C only).
 
-The bench drops every pass in flight and the ring's wait for an offer when ``flush_o`` rises.
+The bench ends the ring's wait for an offer when ``flush_o`` rises and drops every pass in
+flight one cycle later, as the ring does with its registered flush, so a stat or result due in
+the first cycle of ``flush_o`` still arrives and must be ignored.
 ``check.py`` keeps its own take-order list, stat marks and cycle count, predicts every expiry,
 the cycles of ``flush_o`` and ``wdog_o``, the failed passes with their records, pulses and
 releases, the picks after the flush and the cycle in which a parked pass is shown. With the

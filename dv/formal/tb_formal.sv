@@ -174,6 +174,7 @@ module tb_formal;
       .disp_idle_i(disp_idle),
       .start_o(),
       .start_slot_o(),
+      .slot_clear_o(),
       .start_ch_en_o(),
       .start_t_o(),
       .start_charge_o(),
@@ -251,7 +252,7 @@ module tb_formal;
   logic res_ok;
   logic rerun_fail;
   logic expire;
-  logic flush;
+  logic flushing;
   logic hold_req;
   logic hold_done;
   logic hold_ok;
@@ -267,6 +268,7 @@ module tb_formal;
       .now_i(pass_now),
       .start_i(pass_start),
       .start_slot_i(1'($urandom)),
+      .slot_clear_i(pass_start),
       .start_ch_en_i(NumCh'($urandom)),
       .start_t_i(pass_start_t),
       .start_charge_i(9'($urandom)),
@@ -282,7 +284,7 @@ module tb_formal;
       .res_valid_i(res_ok),
       .res_i(res),
       .expire_i(expire),
-      .flush_i(flush),
+      .flush_i(flushing),
       .rerun_fail_o(rerun_fail),
       .hold_req_o(hold_req),
       .hold_set_o(),
@@ -313,7 +315,8 @@ module tb_formal;
       .stat_ok_o(stat_ok),
       .res_ok_o(res_ok),
       .expire_o(expire),
-      .flush_o(flush),
+      .flush_o(),
+      .flushing_o(flushing),
       .wdog_o()
   );
 
@@ -355,7 +358,7 @@ module tb_formal;
         taken.push_back(pass_cmd);
       end
 
-      if (!flush && !expire && (stall_left == 0)) begin
+      if (!flushing && !expire && (stall_left == 0)) begin
         if (statted < taken.size() && $urandom_range(19) == 0) begin
           stat_valid <= 1'b1;
           stat <= '0;
@@ -374,7 +377,7 @@ module tb_formal;
           res <= '0;
           res.id <= taken[statted].id;
         end
-      end else if (flush && ($urandom_range(7) == 0)) begin
+      end else if (flushing && ($urandom_range(7) == 0)) begin
         stat_valid <= $urandom_range(1) == 0;
         res_valid <= $urandom_range(1) == 0;
         stat <= '0;

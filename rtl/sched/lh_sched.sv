@@ -74,6 +74,7 @@ module lh_sched
   logic [WorkW-1:0] active_charge;
   logic start;
   logic [SlotW-1:0] start_slot;
+  logic slot_clear;
   logic [NumCh-1:0] start_ch_en;
   logic [SidxW-1:0] start_t;
   logic [ChargeW-1:0] start_charge;
@@ -113,6 +114,7 @@ module lh_sched
   logic res_ok;
   logic rerun_fail;
   logic expire;
+  logic flushing;
 
   lh_sched_watchdog u_watchdog (
       .clk_i(clk_i),
@@ -129,6 +131,7 @@ module lh_sched
       .res_ok_o(res_ok),
       .expire_o(expire),
       .flush_o(flush_o),
+      .flushing_o(flushing),
       .wdog_o(wdog_o)
   );
 
@@ -188,6 +191,7 @@ module lh_sched
       .disp_idle_i(disp_idle),
       .start_o(start),
       .start_slot_o(start_slot),
+      .slot_clear_o(slot_clear),
       .start_ch_en_o(start_ch_en),
       .start_t_o(start_t),
       .start_charge_o(start_charge),
@@ -216,6 +220,7 @@ module lh_sched
       .now_i(now_i),
       .start_i(start),
       .start_slot_i(start_slot),
+      .slot_clear_i(slot_clear),
       .start_ch_en_i(start_ch_en),
       .start_t_i(start_t),
       .start_charge_i(start_charge),
@@ -231,7 +236,7 @@ module lh_sched
       .res_valid_i(res_ok),
       .res_i(res_q),
       .expire_i(expire),
-      .flush_i(flush_o),
+      .flush_i(flushing),
       .rerun_fail_o(rerun_fail),
       .hold_req_o(hold_req_o),
       .hold_set_o(hold_set_o),
