@@ -225,6 +225,16 @@ complete before the first cycle after the end of reset.
        failed re-run and per expired classifier bound, CNT_TMR the one copy, CNT_RETRY and
        CNT_CHECK_FAIL the retried channels and their failed results, and IRQ_STATUS bit 4 must
        be set, reach ``irq_o`` through its mask and clear.
+   * - ``wd_flush_window``
+     - A Poisson burst at 500 events/s in which each predictable event gets a chain of forced
+       stray stats and results, a random delay after the issue of a random channel's first
+       pass. The first stray is an expiry in cycle ``e`` at a random phase of the passes in
+       flight. Strays that reach the scheduler in ``e + 1``, ``e + 17`` and one cycle between
+       must be ignored, and every third chain adds one in ``e + 18``, which must expire again.
+       No pass may be offered in ``e + 1`` to ``e + 17``. CNT_WATCHDOG must equal the
+       expiries the strays call for, no other expiry may happen, every record must equal the
+       model told how each pass ended, and CNT_RETRY and CNT_CHECK_FAIL must count the cut
+       passes.
    * - ``coef_fetch_upsets``
      - Eight upsets of the filter's coefficient fetch, one per event 450 periods apart, at the
        Y beat of bin 300 of a random channel's pass: bits 1 and 2 of the prefetch write
