@@ -21,8 +21,11 @@ VFLAGS := --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-
           $(if $(filter 1,$(LTO)),-LDFLAGS "$(CXX_OPT) -flto=$(LTO_JOBS)")
 
 UNITS := front ring sched fft of cstore out class
-PNR_BLOCKS := lh_front lh_class lh_out lh_cstore lh_ring
-PNR_BLOCKS_R := lh_out lh_cstore lh_ring
+PNR_FFT := lh_fft_input $(addprefix lh_fft_pair_s,1 2 3 4 5) lh_fft_split lh_fft_isplit lh_fft_energy \
+           lh_fft_glue
+PNR_OF := lh_of_fetch lh_of_product lh_of_peak lh_of_refine lh_of_check lh_of_glue
+PNR_BLOCKS := lh_front lh_class lh_out lh_cstore lh_ring lh_sched $(PNR_FFT) $(PNR_OF)
+PNR_BLOCKS_R := lh_out lh_cstore lh_ring lh_sched
 PNR_RUNS := $(PNR_BLOCKS) $(addsuffix _r,$(PNR_BLOCKS_R))
 VARIANTS := c r
 
@@ -52,9 +55,10 @@ synth:
 	@for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || exit 1; done
 
 # LAYOUT
-# Each block runs the OpenROAD flow on its own, so make -j2 pnr runs two at a time. The blocks
+# Each block runs the OpenROAD flow on its own, so make -j3 pnr runs three at a time. The blocks
 # whose logic differs in Linhares-PSD-R are built a second time as in -R, under their name with
-# _r appended.
+# _r appended. lh_fft and lh_of are built as their submodules and the logic outside them (_glue),
+# and the five stage pairs of the transform as flow variants _s1 to _s5.
 pnr: $(addprefix pnr-flow-,$(PNR_RUNS))
 	@$(PYTHON) pnr/figures.py $(abspath $(BUILD))/pnr $(PNR_RUNS)
 

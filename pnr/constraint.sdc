@@ -19,8 +19,12 @@ set_output_delay -clock clk -min 0.5 [all_outputs]
 # The store's grant is combinational from the filter and classifier requests and feeds the fetch
 # state of lh_of and lh_class in the same cycle. That cycle is split into 6.5 ns for the client to
 # present its request and address, 0.5 ns of wire, 4.0 ns from request to grant in the store,
-# 0.5 ns of wire and 4.125 ns from the grant to the fetch state. lh_of has the client's and the
-# receiver's shares too, but no block of its own yet, so no layout checks them.
+# 0.5 ns of wire and 4.125 ns from the grant to the fetch state. In lh_of the client is
+# lh_of_fetch.
+#
+# The blocks of lh_fft and lh_of meet inside their unit, and their ports that pass a signal on
+# within the cycle follow the same rule. The flush reaches every one of them at 5.5 ns. The glue
+# blocks are named after their unit, and their ports after the submodule port they reach.
 switch [current_design] {
   lh_cstore {
     set_input_delay -clock clk -max 7.0 [get_ports {rd_req_i rd_addr_i[*] cls_req_i cls_addr_i[*]}]
@@ -42,5 +46,73 @@ switch [current_design] {
     set_output_delay -clock clk -max 10.625 [get_ports rec_ready_o]
     set_input_delay -clock clk -max 5.5 [get_ports cs_wr_ready_i]
     set_output_delay -clock clk -max 7.625 [get_ports {pready_o pslverr_o}]
+  }
+  lh_sched {
+    set_output_delay -clock clk -max 10.625 [get_ports flush_o]
+    set_input_delay -clock clk -max 8.5 [get_ports {pass_ready_i stat_valid_i rec_ready_i}]
+  }
+
+  lh_fft_input {
+    set_input_delay -clock clk -max 5.5 [get_ports {flush_i inv_started_i inv_full_i}]
+    set_input_delay -clock clk -max 8.5 [get_ports win_valid_i]
+    set_output_delay -clock clk -max 4.625 [get_ports win_ready_o]
+    set_output_delay -clock clk -max 7.625 [get_ports inv_read_o]
+  }
+  lh_fft_pair {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 10.625 [get_ports {out_tag_o[*]}]
+  }
+  lh_fft_split {
+    set_input_delay -clock clk -max 5.5 [get_ports {flush_i wr_tag_i[*]}]
+    set_input_delay -clock clk -max 10.5 [get_ports xbin_ready_i]
+    set_output_delay -clock clk -max 7.625 [get_ports written_o]
+  }
+  lh_fft_isplit {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_input_delay -clock clk -max 8.5 [get_ports read_i]
+    set_output_delay -clock clk -max 10.625 [get_ports {started_o full_o}]
+  }
+  lh_fft_energy {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_input_delay -clock clk -max 12.5 [get_ports win_valid_i]
+    set_input_delay -clock clk -max 12.0 [get_ports xbin_valid_i]
+    set_input_delay -clock clk -max 9.0 [get_ports ybin_valid_i]
+  }
+  lh_fft {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_input_delay -clock clk -max 8.5 [get_ports win_valid_i]
+    set_input_delay -clock clk -max 11.5 [get_ports u_input__win_ready_o]
+    set_input_delay -clock clk -max 10.5 [get_ports xbin_ready_i]
+    set_output_delay -clock clk -max 3.625 [get_ports u_energy__win_valid_i]
+    set_output_delay -clock clk -max 4.125 [get_ports u_energy__xbin_valid_i]
+    set_output_delay -clock clk -max 7.125 [get_ports u_energy__ybin_valid_i]
+  }
+
+  lh_of_fetch {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 9.125 [get_ports {cs_req_o cs_addr_o[*]}]
+    set_input_delay -clock clk -max 11.5 [get_ports {cs_gnt_i coef_ready_i}]
+    set_input_delay -clock clk -max 8.5 [get_ports pass_valid_i]
+  }
+  lh_of_product {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 4.625 [get_ports coef_ready_o]
+    set_output_delay -clock clk -max 5.625 [get_ports xbin_ready_o]
+  }
+  lh_of_peak {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+  }
+  lh_of_refine {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 10.625 [get_ports rd_buf_o]
+    set_input_delay -clock clk -max 8.5 [get_ports {rd_data_i[*] refined_ready_i}]
+  }
+  lh_of_check {
+    set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+    set_output_delay -clock clk -max 7.625 [get_ports refined_ready_o]
+  }
+  lh_of {
+    set_input_delay -clock clk -max 5.5 [get_ports {flush_i u_refine__rd_buf_o}]
+    set_output_delay -clock clk -max 7.625 [get_ports {u_refine__rd_data_i[*]}]
   }
 }

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -9,9 +10,21 @@ KEYS = ["cells", "macros", "die_mm2", "unrouted", "unpowered_VDD", "unpowered_VS
     f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
 
 
+def elapsed(logs):
+    """Wall time of every flow step, in hours."""
+    seconds = 0.0
+    for log in logs.glob("*.log"):
+        for match in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec",
+                                 log.read_text(errors="replace")):
+            hours, minutes, rest = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+    return seconds / 3600
+
+
 def figures(work, run):
-    # A run named after a block with _r appended is flow variant r of that block.
-    block, variant = (run[:-2], "r") if run.endswith("_r") else (run, "base")
+    # The flow variant follows the block name as in pnr/run.sh.
+    match = re.fullmatch(r"(.+)_(r|s[1-5]|glue)", run)
+    block, variant = match.groups() if match else (run, "base")
     reports = work / "reports" / PLATFORM / block / variant
     logs = work / "logs" / PLATFORM / block / variant
     values = {}
@@ -23,6 +36,7 @@ def figures(work, run):
         raise ValueError(f"{run}: {', '.join(missing)} missing from 6_pnr.rpt")
     metrics = json.loads((logs / "5_2_route.json").read_text())
     values["drc"] = int(metrics["detailedroute__route__drc_errors"])
+    values["hours"] = elapsed(logs)
     return values
 
 
@@ -41,7 +55,8 @@ def main():
         print(f"pnr {block}: {int(values['cells']):,} cells, {int(values['macros'])} macros, "
               f"{values['die_mm2']:.3f} mm2, {slacks}, {values['drc']} DRC violations, "
               f"{int(values['unrouted'])} unrouted nets, "
-              f"{int(values['unpowered_VDD'] + values['unpowered_VSS'])} cells off the supply grid")
+              f"{int(values['unpowered_VDD'] + values['unpowered_VSS'])} cells off the supply grid, "
+              f"{values['hours']:.1f} h")
         misses = [key for key in KEYS if key.startswith(("setup", "hold")) and values[key] < 0]
         if values["drc"] or values["unrouted"]:
             misses.append("routing")

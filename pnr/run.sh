@@ -6,11 +6,13 @@ work=${BUILD:-$root/build}/pnr
 mkdir -p "$work"
 export TMPDIR=/tmp
 
-# A run named after a block with _r appended builds the block as in Linhares-PSD-R.
-block=${run%_r}
+# A run is named after its block, with the flow variant appended for -R (_r), a stage pair of
+# the transform (_s1 to _s5) and the logic of a unit outside its submodule blocks (_glue).
+block=$run
 variant=base
-if [[ $block != "$run" ]]; then
-  variant=r
+if [[ $run =~ ^(.+)_(r|s[1-5]|glue)$ ]]; then
+  block=${BASH_REMATCH[1]}
+  variant=${BASH_REMATCH[2]}
 fi
 
 make -C "$FLOW_HOME" DESIGN_CONFIG="$root/pnr/config.mk" DESIGN_NAME="$block" LH_ROOT="$root" \
