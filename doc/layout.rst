@@ -7,17 +7,63 @@ SG13G2 PDK and its SRAM macros. Every block is built from ``pnr/config.mk`` and
 in Linhares-PSD-R is built a second time as in -R. ``make pnr`` runs the flow for each block and
 then ``pnr/figures.py``, which prints the figures from the flow's reports and fails when a
 report or a figure is missing or a block misses a target. ``make pnr-lh_class`` builds one
-block, ``make pnr-lh_ring_r`` builds the -R ring, and ``make -j2 pnr`` builds two at a time.
+block, ``make pnr-lh_ring_r`` builds the -R ring, and ``make -j3 pnr`` builds three at a time.
 
 Blocks
 ------
 
-The synthesized -C design has about 1,000,000 cells, so it is not laid out in one piece. A unit
-under about 60,000 cells is laid out whole: ``lh_front``, ``lh_ring``, ``lh_cstore``,
-``lh_class`` and ``lh_out``. ``lh_sched`` (106,654 cells), ``lh_fft`` (409,971) and ``lh_of``
-(361,450) are to be laid out by their submodules, each under about 60,000 cells, with every SRAM
-macro of the unit placed. A block's ports are its own module ports, so the wires between blocks
-are not part of any layout.
+The synthesized -C design has about 1,000,000 cells, so it is not laid out in one piece. Six
+units are laid out whole: ``lh_front``, ``lh_ring``, ``lh_sched``, ``lh_cstore``, ``lh_class``
+and ``lh_out``. ``lh_sched`` has 105,151 cells after the flow's synthesis, and ``make synth``
+counts about 58,500 of them as buffers that the flow removes, so it is placed at about the size
+of ``lh_out``. ``lh_fft`` and
+``lh_of`` are laid out by their submodules. Every cell of these two units is in exactly one
+block:
+
+- ``lh_fft_input``, ``lh_fft_split``, ``lh_fft_isplit`` and ``lh_fft_energy``.
+- ``lh_fft_pair`` once per stage pair, as flow variants ``s1`` to ``s5``, because the five
+  pairs of ``lh_fft_pipe`` differ by their ``Stage`` parameter.
+- ``lh_of_fetch``, ``lh_of_product``, ``lh_of_refine`` and ``lh_of_check``, and
+  ``lh_of_peak``, which covers both coarse peak searches.
+- a glue block per unit (flow variant ``glue``), which holds the logic outside the submodules.
+  In ``lh_fft`` that is the fault register and the handshake gates of the energy check, with
+  the inverse output register of ``lh_fft_pipe``. In ``lh_of`` it is the two check-buffer
+  macros, the peak queue and the side register.
+
+The glue block reads the submodules as black boxes, and ``pnr/glue.tcl`` removes their
+instances so that the nets which reached them become ports. A port on a net that reaches no
+glue cell is removed too, because it is only a wire between two blocks. A block's ports are its
+own module ports, so the wires between blocks are not part of any layout.
+
+The cell counts after synthesis, with the buffers that the flow removes at the floorplan, are
+listed below.
+
+==================  =======  =======  =====  ======
+Block               Cells    Buffers  Flops  Macros
+==================  =======  =======  =====  ======
+``lh_fft_input``    450      17       85     0
+``lh_fft_pair`` s1  28,053   7,418    1,363  6
+``lh_fft_pair`` s2  22,785   3,022    1,337  6
+``lh_fft_pair`` s3  23,730   2,835    3,618  0
+``lh_fft_pair`` s4  19,707   2,480    1,702  0
+``lh_fft_pair`` s5  3,564    430      511    0
+``lh_fft_split``    20,192   2,718    1,418  4
+``lh_fft_isplit``   21,617   2,949    1,136  2
+``lh_fft_energy``   181,144  93,464   5,555  0
+``lh_fft`` glue     164      7        66     0
+``lh_of_fetch``     2,200    270      610    0
+``lh_of_product``   106,217  54,588   2,787  0
+``lh_of_peak``      2,810    369      312    0
+``lh_of_refine``    191,316  97,588   3,326  0
+``lh_of_check``     32,198   9,352    2,799  0
+``lh_of`` glue      815      58       187    2
+==================  =======  =======  =====  ======
+
+``lh_of_refine`` (about 94,000 cells without buffers) and ``lh_fft_energy`` (about 88,000)
+are the largest blocks, and ``lh_of_refine`` has no submodule to split it by. At the rate of
+the ``lh_out`` -R run below, about 19,000 cells an hour on two cores, each of them needs about
+five hours, and ``make pnr`` needs about eleven hours at ``-j3``. These are estimates, and
+neither block has been run.
 
 The ``Variant`` parameter changes the logic of four units:
 
@@ -28,10 +74,10 @@ The ``Variant`` parameter changes the logic of four units:
   the twelve channel sets and skips the classifier set.
 - ``lh_sched`` adds the raw readout to the admission charge in -R only (``lh_sched_admit``).
 
-``lh_ring``, ``lh_out`` and ``lh_cstore`` are therefore built in both variants. The -R run is
-flow variant ``r`` of the block, selected in ``pnr/config.mk``, and its make targets carry
-``_r`` after the block name. ``lh_front`` is the same in both variants and ``lh_class`` exists in
--C only, so they are built once. ``lh_sched`` is not laid out in either variant yet.
+``lh_ring``, ``lh_out``, ``lh_cstore`` and ``lh_sched`` are therefore built in both variants.
+The -R run is flow variant ``r`` of the block, selected in ``pnr/config.mk``, and its make
+targets carry ``_r`` after the block name. The other units are the same in both variants or, as
+``lh_class``, exist in -C only, so they are built once.
 
 Constraints
 -----------
@@ -39,7 +85,7 @@ Constraints
 The clock ``clk_i`` has a period of 15.625 ns (64 MHz). The maximum port delays divide every
 path between two blocks into shares that add up to the cycle, so blocks that meet their own
 setup constraints also meet the assembled path if no wire between blocks takes more than
-0.5 ns and the units without a block of their own meet the shares given for them below. A
+0.5 ns. A
 block output must be valid 7.0 ns after the clock edge, and a block input may arrive
 7.5 ns after it. The 0.5 ns between them is left to the wire, which also holds the one gate
 that ``lh_top`` places on two of these wires (the pass handshake into ``lh_of`` and the OR of
@@ -56,7 +102,10 @@ Some paths pass through a block without a register:
   and ``stat_valid_o``. ``lh_fft`` then forms ``win_ready_o`` from ``win_valid_i``.
 - ``rec_ready_o`` of ``lh_out``, which ``lh_class`` passes on to ``lh_sched``.
 - the store's ``wr_ready_o``, which ``lh_out`` passes to ``pready_o`` and ``pslverr_o``.
-- the flush inside ``lh_fft`` and ``lh_of``, into the handshakes between the two units.
+- the flush inside ``lh_fft`` and ``lh_of``, into the handshakes between their blocks and
+  between the two units.
+- the handshakes between the blocks of ``lh_fft`` and ``lh_of`` listed below, which we found
+  by timing every input to every output of each synthesized block.
 
 An output that starts such a path must be valid 5.0 ns after the edge, and the block it passes
 through is given 2.5 ns, so that block's output is valid at 8.0 ns. The store's path is longer,
@@ -91,20 +140,53 @@ Block          Ports                                                Direction  V
 ``lh_out``     ``pready_o``, ``pslverr_o``                          out        8.0 ns
 ``lh_sched``   ``flush_o``                                          out        5.0 ns
 ``lh_sched``   ``pass_ready_i``, ``stat_valid_i``, ``rec_ready_i``  in         8.5 ns
-``lh_of``      ``flush_i``                                          in         5.5 ns
-``lh_of``      ``cs_req_o``, ``cs_addr_o``                          out        6.5 ns
-``lh_of``      ``cs_gnt_i``                                         in         11.5 ns
-``lh_of``      ``pass_valid_i``                                     in         8.5 ns
-``lh_fft``     ``flush_i``                                          in         5.5 ns
-``lh_fft``     ``win_valid_i``                                      in         8.5 ns
-``lh_fft``     ``win_ready_o``                                      out        11.0 ns
 =============  ===================================================  =========  ========
 
-``lh_sched``, ``lh_of`` and ``lh_fft`` have no block of their own yet, so no layout checks
-their rows. The filter's share of the store's path is the tightest of them, because its flush
-input arrives at 5.5 ns and leaves 1.0 ns to ``cs_req_o``. The handshakes between ``lh_fft``
-and ``lh_of`` are not in the table, and they take the same 2.5 ns when those units are laid
-out.
+The flush of ``lh_sched`` reaches every block of ``lh_fft`` and ``lh_of`` at 5.5 ns. The other
+rows of these units are listed by block. A glue port is named after the submodule port it
+reaches, with two underscores between instance and port (``u_refine__rd_buf_o``).
+
+==================  ==============================================  =========  ========
+Block               Ports                                           Direction  Valid at
+==================  ==============================================  =========  ========
+``lh_fft_input``    ``win_valid_i``                                 in         8.5 ns
+``lh_fft_input``    ``inv_started_i``, ``inv_full_i``               in         5.5 ns
+``lh_fft_input``    ``win_ready_o``                                 out        11.0 ns
+``lh_fft_input``    ``inv_read_o``                                  out        8.0 ns
+``lh_fft_pair``     ``out_tag_o``                                   out        5.0 ns
+``lh_fft_split``    ``wr_tag_i``                                    in         5.5 ns
+``lh_fft_split``    ``xbin_ready_i``                                in         10.5 ns
+``lh_fft_split``    ``written_o``                                   out        8.0 ns
+``lh_fft_isplit``   ``read_i``                                      in         8.5 ns
+``lh_fft_isplit``   ``started_o``, ``full_o``                       out        5.0 ns
+``lh_fft_energy``   ``win_valid_i``                                 in         12.5 ns
+``lh_fft_energy``   ``xbin_valid_i``                                in         12.0 ns
+``lh_fft_energy``   ``ybin_valid_i``                                in         9.0 ns
+``lh_fft`` glue     ``win_valid_i``                                 in         8.5 ns
+``lh_fft`` glue     ``xbin_ready_i``                                in         10.5 ns
+``lh_fft`` glue     ``u_input__win_ready_o``                        in         11.5 ns
+``lh_fft`` glue     ``u_energy__win_valid_i``                       out        12.0 ns
+``lh_fft`` glue     ``u_energy__xbin_valid_i``                      out        11.5 ns
+``lh_fft`` glue     ``u_energy__ybin_valid_i``                      out        8.5 ns
+``lh_of_fetch``     ``cs_req_o``, ``cs_addr_o``                     out        6.5 ns
+``lh_of_fetch``     ``cs_gnt_i``, ``coef_ready_i``                  in         11.5 ns
+``lh_of_fetch``     ``pass_valid_i``                                in         8.5 ns
+``lh_of_product``   ``coef_ready_o``                                out        11.0 ns
+``lh_of_product``   ``xbin_ready_o``                                out        10.0 ns
+``lh_of_refine``    ``rd_buf_o``                                    out        5.0 ns
+``lh_of_refine``    ``rd_data_i``, ``refined_ready_i``              in         8.5 ns
+``lh_of_check``     ``refined_ready_o``                             out        8.0 ns
+``lh_of`` glue      ``u_refine__rd_buf_o``                          in         5.5 ns
+``lh_of`` glue      ``u_refine__rd_data_i``                         out        8.0 ns
+==================  ==============================================  =========  ========
+
+Two chains are longer than one block. The product forms ``xbin_ready_o`` from the
+coefficient handshake and ``coef_ready_o`` also from the arriving bin, so the transform's
+``xbin_ready_i`` arrives at 10.5 ns and the fetch block's ``coef_ready_i`` at 11.5 ns. The input
+block passes ``win_ready_o`` at 11.0 ns to the ring and to the glue, which gates it into the
+energy check at 12.0 ns, leaving ``lh_fft_energy`` 3.1 ns from ``win_valid_i``. The tightest
+share is that of the filter's fetch block, because its flush input arrives at 5.5 ns and leaves
+1.0 ns to ``cs_req_o``.
 
 Every port has a minimum delay of 0.5 ns, in and out. These do not add up across a path in
 the same way, so hold between blocks is left to the assembly.
@@ -118,8 +200,18 @@ Flow settings
 
 - The buffers that synthesis inserts, about half of the cells of the larger units, are removed
   at the floorplan, and the design is buffered again for its placed wires.
-- The core is sized for 40% utilization, and cells are placed at a density of 0.60.
-- Hold is repaired to a margin of 0.2 ns.
+- The core is sized for 30% utilization, 20 um inside the die, and cells are placed at a
+  density of 0.40.
+- Global routing derates Metal2 to Metal5 by 50%. The platform derates them by 5%, and with
+  that setting and a density of 0.60 the global router found no overflow where the detailed
+  router could not fit the wires.
+- The pins are kept off every die edge that lies within 100 um of a macro, along the macro and
+  100 um beyond its ends (``pnr/io.tcl``). The macros block Metal2 to Metal4, so such a pin is
+  reached only through the strip between macro and edge.
+- Hold is repaired to a margin of 0.4 ns. The flow does not repair timing after detailed
+  routing, and in ``lh_front`` routing moved the hold slack at the FIR history macro by more
+  than 0.3 ns. The macro's hold time is 0.86 ns at the slow corner and grows with the slew at
+  its data inputs.
 - The macros are placed by the flow's macro placer. Their VDD!, VDDARRAY! and VSS! pins on
   Metal4 are joined by Metal5 stripes at a 20 um pitch, because VDD! only covers the
   macro's periphery band, and the stripes meet the TopMetal1 and TopMetal2 grid.
@@ -139,48 +231,51 @@ Results
 -------
 
 Cells are the standard cells of the routed block without fill cells, and the area is the
-die area with the macros. Area is in mm2 and slack in ns.
+die area with the macros. Area is in mm2, slack in ns and time in hours of wall time on two
+cores, summed over the flow steps.
 
-``lh_cstore`` in both variants and ``lh_class`` have finished the flow under the constraints
-above and meet every target. The worst setup path of ``lh_cstore`` -C and of ``lh_class`` at
-the slow corner is on the store's request and grant. In ``lh_cstore`` -C it runs from
-``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's 4.0 ns share, and in
-``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of slack. In
-``lh_cstore`` -R it runs from the write buffer's count to ``wr_ready_o``, whose share is
-5.0 ns, with 0.475 ns of slack.
+No block has finished the flow under the present settings. The runs of ``lh_out`` in both
+variants and of ``lh_front`` under them were started last and had not finished when this note
+was written. ``lh_cstore`` in both variants and ``lh_class`` finished under the earlier settings
+(40% utilization, density 0.60, the platform's 5% derating and 17.5 um margin, hold repaired to
+0.2 ns) and met every target. They were not run again. The worst setup path of ``lh_cstore``
+-C and of ``lh_class`` at the slow corner is on the store's request and grant. In
+``lh_cstore`` -C it runs from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's
+4.0 ns share, and in ``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of
+slack. In ``lh_cstore`` -R it runs from the write buffer's count to ``wr_ready_o``, whose
+share is 5.0 ns, with 0.475 ns of slack.
 
-The other blocks have no figures. ``lh_front`` was stopped in detailed routing after about two
-and a half hours, two flow runs at a time on a machine loaded well beyond its eight cores,
-under earlier constraints that gave every port 4.0 ns of input and output delay. The -R runs
-of ``lh_ring`` and ``lh_out`` were made under those earlier constraints too, on two cores each
-of a machine loaded to about twice its cores, and were stopped in detailed routing:
+The settings were chosen from the runs below, all on two cores of a shared machine.
 
-- ``lh_ring`` -R passed global routing with setup and hold repaired, after the macro spacing
-  above. Its first detailed-routing pass ended with 53,119 violations, most of them Metal2
-  shorts and spacing, and 80% of the second pass left 37,850.
-- ``lh_out`` -R passed global routing with no overflow and with setup and hold repaired. Its
+- ``lh_out`` -R with the earlier settings passed global routing with no overflow. Its
   detailed-routing passes ended with 106,669 and 74,135 violations, most of them Metal2 shorts
-  and spacing, and 40% of the third pass left 72,656, so the router was not converging.
+  and spacing, and 40% of the third pass left 72,656.
+- ``lh_out`` -R with a 30% derating and density 0.45 had 19,795 violations at 60% of its
+  first pass and was stopped.
+- ``lh_out`` -R with a 50% derating, density 0.40 and 30% utilization passed global routing at
+  46% of the derated capacity with no overflow and a setup slack of +0.50 ns. Its passes ended
+  with 30,403, 9,834, 8,173, 322, 103, 103, 101, 100 and 100 violations. The last 100 were
+  Metal3 spacing between right-edge pins and the via stacks from the row rails to the supply
+  ring, so it was stopped and the margin widened.
+- ``lh_front`` with a 30% derating and density 0.45 failed global routing with an overflow of
+  2,263, all of it at the top edge, where the pin placer had put 329 pins behind the macro.
+  With the pins kept off that edge it passed, and its passes ended with 14,082, 6,516, 5,581,
+  318, 5 and 0 violations in 58 minutes. That run is in the table. It missed hold at the data
+  inputs of the FIR history macro, which led to the 0.4 ns hold margin.
 
-A second -R run of ``lh_ring``, under the present constraints and macro spacing and on a quiet
-machine, passed global routing and was stopped early in its second detailed-routing pass, after
-the first ended with 48,949 violations. The -C runs of ``lh_ring`` and ``lh_out`` were taken to
-the floorplan only.
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
+Block          Variant  Cells      Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Time
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
+``lh_front``   both     25,695     1.297  +1.642      -0.107     +5.579      -0.024     0    1.6
+``lh_class``   -C       19,581     0.740  +1.206      +0.356     +2.096      +0.193     0    \-
+``lh_cstore``  -C       17,168     8.761  +1.130      +0.212     +2.829      +0.132     0    \-
+``lh_cstore``  -R       17,203     8.758  +0.475      +0.103     +2.773      +0.101     0    \-
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
 
-=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
-Block          Variant  Cells         Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Make target
-=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
-``lh_front``   both     stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_front``
-``lh_class``   -C       19,581        0.740  +1.206      +0.356     +2.096      +0.193     0    ``make pnr-lh_class``
-``lh_cstore``  -C       17,168        8.761  +1.130      +0.212     +2.829      +0.132     0    ``make pnr-lh_cstore``
-``lh_cstore``  -R       17,203        8.758  +0.475      +0.103     +2.773      +0.101     0    ``make pnr-lh_cstore_r``
-``lh_ring``    -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring``
-``lh_ring``    -R       stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_ring_r``
-``lh_out``     -C       floorplan     \-     \-          \-         \-          \-         \-   ``make pnr-lh_out``
-``lh_out``     -R       stopped       \-     \-          \-         \-          \-         \-   ``make pnr-lh_out_r``
-=============  =======  ============  =====  ==========  =========  ==========  =========  ===  ==========================
-
-The submodules of ``lh_sched``, ``lh_fft`` and ``lh_of`` have no make target yet. Two parts of
-these units lie outside every submodule and need a block of their own: the result slots of
-``lh_sched`` and the SRAM macro and peak queue of ``lh_of``. The five stage pairs of
-``lh_fft_pipe`` differ by their ``Stage`` parameter, so each needs its own flow variant.
+The ``lh_front`` row comes from the run with a 30% derating, density 0.45, 40% utilization and
+a 0.2 ns hold margin, and the other rows from the earlier settings. Every routed net was
+complete and every cell reached the supply grid in these runs. ``lh_ring`` in both variants,
+``lh_sched`` in both variants and every block of ``lh_fft`` and ``lh_of`` have not been run
+through the flow. The blocks of ``lh_fft`` and ``lh_of`` and ``lh_sched`` were synthesized by
+the flow for the cell counts above, and their ports were timed on those netlists for the
+shares in Constraints.

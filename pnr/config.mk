@@ -90,7 +90,10 @@ endif
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 0.2
+# Hold is repaired to 0.4 ns because routing moved it by more than 0.3 ns at the FIR history
+# macro of lh_front. Repaired to 0.2 ns, the macro's data inputs ended at -0.107 ns in the slow
+# corner, where its hold time is 0.86 ns and grows with the input slew.
+export HOLD_SLACK_MARGIN = 0.4
 export SKIP_LAST_GASP = 1
 
 # FINISH
