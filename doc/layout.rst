@@ -234,9 +234,10 @@ Cells are the standard cells of the routed block without fill cells, and the are
 die area with the macros. Area is in mm2, slack in ns and time in hours of wall time on two
 cores, summed over the flow steps.
 
-No block has finished the flow under the present settings. The runs of ``lh_out`` in both
-variants and of ``lh_front`` under them were started last and had not finished when this note
-was written. ``lh_cstore`` in both variants and ``lh_class`` finished under the earlier settings
+No block has finished the flow under the present settings. The runs of ``lh_out`` -R and of
+``lh_front`` under them were started last and had not finished when this note was written.
+``lh_out`` -C failed at clock tree synthesis under them, because hold repair to 0.4 ns reached
+the resizer's buffer limit after 8,647 hold buffers and could not meet the margin. ``lh_cstore`` in both variants and ``lh_class`` finished under the earlier settings
 (40% utilization, density 0.60, the platform's 5% derating and 17.5 um margin, hold repaired to
 0.2 ns) and met every target. They were not run again. The worst setup path of ``lh_cstore``
 -C and of ``lh_class`` at the slow corner is on the store's request and grant. In
