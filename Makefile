@@ -52,7 +52,8 @@ elab:
 
 # SYNTHESIS
 synth:
-	@for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || exit 1; done
+	@failed=0; for v in $(VARIANTS); do BUILD=$(abspath $(BUILD)) syn/synth.sh $$v || failed=1; done; \
+	  exit $$failed
 
 # LAYOUT
 # Each block runs the OpenROAD flow on its own, so make -j3 pnr runs three at a time. The blocks

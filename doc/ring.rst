@@ -12,11 +12,13 @@ record to ``lh_out``. ``lh_ring_log`` keeps the double errors that the readers f
 Writes
 ------
 
-The packer holds the four lanes and a saturation bit per channel. A beat of sample ``s``
-loads lane ``s mod 4``. The lane-3 beat goes straight into the word, which is encoded and wins
-the port of word ``(s >> 2) mod 1024`` in the cycle of ``smp_valid_i``, ahead of any read. The
-RAM writes it in the next cycle (see Macro port). The saturation bit restarts on lane 0 and
-clears after the write. A missing lane keeps its old value.
+The ring registers the sample bus on entry (``smp_valid_q`` and ``smp_q``), and the packer
+works from that register, one cycle behind ``smp_i``. The packer holds the four lanes and a
+saturation bit per channel. A beat of sample ``s`` loads lane ``s mod 4``. The lane-3 beat goes
+straight into the word, which is encoded and wins the port of word ``(s >> 2) mod 1024`` in the
+cycle after its ``smp_valid_i``, ahead of any read. The RAM writes it in the next cycle (see
+Macro port). The saturation bit restarts on lane 0 and clears after the write. A missing lane
+keeps its old value.
 
 A channel-0 beat of lane 3 marks channels 1 to 11 as due, and each lane-3 beat clears its
 channel. The next channel-0 beat writes the word of every channel still due, all in its own
@@ -26,7 +28,10 @@ period, so its lane 3 is never missing.
 
 ``overrun_o`` is high in the cycle after a write when, in the write cycle, ``lock_valid_i`` was
 high and ``s - lock_sidx_i`` (mod 2^32, signed) was at least 4,096, with ``s`` the sample index
-of the lane-3 beat.
+of the lane-3 beat. The write cycle is the cycle after the beat's ``smp_valid_i``, so
+``overrun_o`` comes two cycles after it. The lock inputs are not registered with the sample,
+because the compare must see the lock that holds when the word is really overwritten, and
+``lh_sched`` takes ``overrun_o`` as the verdict on the lock it showed in the cycle before.
 
 Macro port
 ----------
@@ -42,16 +47,57 @@ from the sample register in ``lh_front`` through the packer's lane selection and
 the data inputs of twelve macros spread over the die, and the address and write enable muxes
 between the writer, the readers and the scrub missed too. The logic in front of the macros now
 ends at flops inside the ring. The per-channel encoders also removed the packer's lane
-selection from the write data path, which was not timed again after that change.
+selection from the write data path.
+
+The block budget lets ``smp_i`` arrive 7.5 ns into the cycle. From there the writer's decode
+fed the scrub span update, the bank arbitration and, through the grants, the window reader's
+voted read position, the pre-reader and the bank port registers, and in -R the raw readout's
+voted state. With ``lh_ring`` synthesized alone these paths missed by 2.2 ns in -C and 2.3 ns
+in -R, so the sample is now registered on entry and the writer starts from a flop. We timed
+the flow's synthesis of ``lh_ring`` alone with the block port budgets, at the slow corner, with
+wires estimated from a global placement and after ``repair_design``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - -C
+     - -R
+   * - Worst setup slack
+     - 0.996 ns
+     - 1.416 ns
+   * - Failing endpoints
+     - 0
+     - 0
+   * - Worst path
+     - ``lock_sidx_i`` to the overrun flop
+     - raw readout state to ``raw_o``
+   * - Slack from ``smp_i``, ``smp_valid_i``
+     - 7.490 ns, 6.090 ns
+     - 7.506 ns, 6.024 ns
+   * - Slack from ``win_ready_i``, ``flush_i``
+     - 2.053 ns, 9.675 ns
+     - 1.943 ns, 9.679 ns
+
+The full design has not been synthesized with this change.
 
 The write and every read reach the RAM one cycle after their grants, so the order of accesses
 on a port is the order of the grants. The scrub's cancel compare and the lock check look at the
 writer in its grant cycle. The lock check covers lane-3 beats only, because channel 0 has
 written the same word under the same check one period before a fill. A word is written in the
-cycle after the ``smp_valid_i`` of its lane-3 beat (or of the next channel-0 beat). Behind the
-port register and the output flops of ``lh_front`` that is the third cycle after the ADC beat.
-A log entry is added at the end of the fourth cycle after its grant. A reset in the cycle
-after a grant drops that access, since the bank's request flop is reset with the rest.
+second cycle after the ``smp_valid_i`` of its lane-3 beat (or of the next channel-0 beat).
+Behind the port register and the output flops of ``lh_front`` that is the fourth cycle after
+the ADC beat. A log entry is added at the end of the fourth cycle after its grant. A reset in
+the cycle after a grant drops that access, since the bank's request flop is reset with the
+rest, and a reset in the cycle after a beat drops the beat with the sample register.
+
+The sample register never lets a read overtake a write. The last word of a window is written
+at most two cycles after the channel-0 beat of period ``T + 1536`` reaches ``smp_i``. A pass
+is taken in that period at the earliest, and the window reader reads that word after the 128
+baseline reads and the 511 window reads before it. The first rewrite of a window is granted at
+least one cycle after ``now_i`` reaches ``T + 3587``, so every read granted before that period
+still reaches the RAM first, and the raw overrun rule (see Raw readout) holds as stated.
 
 Code
 ----
@@ -90,12 +136,17 @@ intact.
 The window reader issues the 512 reads from the same word, modulo 1,024, as long as its 8-word
 prefetch FIFO has room for every read in flight. The read takes two registered stages, then
 decode and baseline subtraction one each. A frame starts once two of its words are buffered,
-and each word gives two beats (lanes 0 and 1, then 2 and 3). Every beat passes through an
-output register with its check copy, so ``win_valid_o`` and ``win_o`` come from flops and the
-FIFO count ends inside the ring. The register is refilled in the cycle its beat is taken, so a
-started frame still has no gap. ``stat_valid_o`` pulses in the cycle after the last beat of
-the frame. The baseline words are the first 128 window
-words, so ``uncorr`` is taken from the window read alone.
+and each word gives two beats (lanes 0 and 1, then 2 and 3). Every beat passes through one
+of two port slots with its check copy, and ``win_o`` is the head slot. A slot is loaded
+whenever one is free, so ``win_ready_i`` only moves the head and clears the slot it leaves,
+and neither the FIFO pop nor the slot loads wait for it. The ready input arrives late in the
+cycle, after its path through ``lh_fft``, and it used to reach the FIFO pointers and about 90
+port register enables, which missed 64 MHz by 2.4 ns. A started frame still has no gap, and
+the beats at the port are the same in every cycle as with a single port register. A word
+whose second beat waits behind the head still counts against the FIFO, so the reads are issued
+in the same cycles too. ``stat_valid_o`` pulses in the cycle after the last beat of the frame.
+The baseline words are the first 128 window words, so ``uncorr`` is taken from the window read
+alone.
 
 Each bank grants one access per cycle in this order: the write, the window reader, the
 pre-reader, the scrub read, the scrub write-back, the raw readout. A write holds a window read
@@ -109,17 +160,24 @@ flops, the pulse counters and the error log, and leaves the RAMs.
 Flush
 -----
 
-``flush_i`` comes from ``lh_sched`` and is high for 16 cycles after a watchdog expiry. While it
-is high the pre-reader, the window reader with its prefetch FIFO and baseline copies, and the
-status are held in their state after reset, so every pass, read and beat in flight is dropped.
-``pass_ready_o``, ``win_valid_o``, ``stat_valid_o`` and both readers' read requests are low in
-every flush cycle, the first included. The readers then start as after a reset, and
-``pass_ready_o`` rises in the second cycle after the flush.
+``flush_i`` comes from ``lh_sched`` and is high for 16 cycles after a watchdog expiry, in
+cycles ``e + 1`` to ``e + 16`` for an expiry in cycle ``e``. The ring registers it once on
+entry (``flush_q``), and nothing else in the ring sees ``flush_i``. The readers are therefore
+flushed one cycle later, in cycles ``e + 2`` to ``e + 17``, the same cycles as ``lh_fft`` and
+``lh_of``. The scheduler offers no pass before ``e + 18``.
+
+In a flush cycle the pre-reader, the window reader with its prefetch FIFO, port slots and
+baseline copies, and the status are held in their state after reset, so every pass, read and
+beat in flight is dropped. ``pass_ready_o``, ``win_valid_o``, ``stat_valid_o`` and both
+readers' read requests are low in every flush cycle, the first included. In cycle ``e + 1`` the
+readers still run, so a beat or a status may still leave and ``pass_ready_o`` may be high. The
+readers then start as after a reset, and ``pass_ready_o`` rises in cycle ``e + 19``.
 
 The writer, the scrub, the raw readout, the error pulses and the error log are not flushed. A
-pass read granted three or more cycles before the flush still decodes and pulses ``cor_o`` or
-``unc_o``, and a double error it finds is still added to the log. Reads granted in the two
-cycles before the flush are dropped with their errors.
+pass read granted in cycle ``e - 1`` or earlier still decodes and pulses ``cor_o`` or
+``unc_o``, and a double error it finds is still added to the log. Reads granted in cycles ``e``
+and ``e + 1``, the two cycles before the flush, are dropped with their errors. The testbench
+drives ``flush_i`` itself and expects these cycles.
 
 Baseline check
 --------------
@@ -132,7 +190,7 @@ the outgoing samples are compared with the second copy:
 * The window reader takes the second baseline into its own register and carries it down the
   read pipeline beside the first, together with a second, inverted register of the decoded
   samples. Both ride through the prefetch FIFO with the word.
-* At the output register every beat is recomputed as sample minus baseline from the second
+* At the port every beat is recomputed as sample minus baseline from the second
   copy and compared with the outgoing ``x_even`` and ``x_odd``. The last beat also compares
   the baseline reported in the status with the second baseline.
 
@@ -172,8 +230,12 @@ Two registers of the window reader are still outside every check and vote:
 The code word registers need no copy, because a flipped bit there is corrected by the decoder
 like a RAM error. A Yosys ``synth -flatten`` of the two readers alone, run before the output
 register and the side-field copies were added, kept all 753 flops the copies added then, 79 in
-the pre-reader and 674 in the window reader. ``syn/pair_check.py`` lists the side copies too,
-but ``make synth`` has not been run with them.
+the pre-reader and 674 in the window reader. ``syn/pair_check.py`` lists the side copies too.
+A flop that drives an output of ``lh_ring_win`` unchanged takes the name of that output, so the
+list names the word's uncorrectable flag ``u_win.unc_o`` and the status fields above
+``check_fail`` ``u_win.stat_o``. Both are separate flops from their inverted copies. The check
+passes on the flow's synthesis of ``lh_ring`` alone in both variants, and ``make synth`` has not
+been run with this list.
 
 Raw readout
 -----------
@@ -273,8 +335,8 @@ lane-3 beat is missing, so the span holds exactly the written words. All writes 
 have one address, and every ring updates its own span.
 
 A visit waits only while the writer or a reader holds its bank. The longest visit in the unit
-test, where a window stream and a baseline pre-read share a channel, is 262 cycles. Even if
-every visit took that long, a walk would last 3.2 M cycles (50 ms).
+test, where a window stream and a baseline pre-read share a channel, is 255 cycles. Even if
+every visit took that long, a walk would last 3.1 M cycles (49 ms).
 
 Error log
 ---------
@@ -313,7 +375,7 @@ covers these cases:
 * words never written since the reset, holding flipped bits, are skipped;
 * a single error is written back before a pass reads the word, which the pass then reads clean;
 * a double error is left in place and found again by the pass;
-* the writer rewrites a word with a single error 1 to 5 cycles after the scrub read, which
+* the writer rewrites a word with a single error 2 to 6 cycles after the scrub read, which
   cancels the write-back when the write comes before it;
 * a window read lands between the scrub read and its write-back.
 
@@ -407,7 +469,7 @@ cut readout may leave. A readout on a ready sink at the real writer rate must en
    * - First to last beat of a frame
      - 1,023
    * - Scrub walk at an interval of 5 cycles (61,440 without waits)
-     - 62,245 to 62,505
+     - 62,243 to 62,559
    * - Longest scrub visit, request to end
      - 255
    * - Raw readout on a ready sink, request to last beat, alone (case 6)
@@ -415,7 +477,7 @@ cut readout may leave. A readout on a ready sink at the real writer rate must en
    * - Raw readout in step with a pass on every channel, real writer rate (case 7)
      - 12,426
    * - Raw readout in step with the first batch, at 13 to 20 cycles per period (case 1)
-     - 12,987
+     - 12,986
    * - Words read ahead of the output, at most
      - 16
 
@@ -434,7 +496,7 @@ The log part of the run gives these counts, all checked against the model:
    * - Log case
      - Count
    * - Double errors reported by the four readers
-     - 947
+     - 943
    * - Cycles with a window and a baseline report together
      - 62
    * - Cycles with a raw readout report and another
@@ -442,19 +504,19 @@ The log part of the run gives these counts, all checked against the model:
    * - Scrub entries added (one of channel 11)
      - 7
    * - Raw readout entries added
-     - 56
+     - 55
    * - Reports lost to a full log before LOST was preset
      - 100
    * - Reports lost in the cycle of a read of a full log
      - 44
    * - Losses that leave LOST at 65,535
-     - 475
+     - 472
    * - Reports of reads granted in the last cycles before a reset
      - 2
    * - Resets of a full log
      - 1
    * - Entries read
-     - 215
+     - 214
 
 No cycle in the run has a scrub report together with a report of a pass reader, so that
 ordering is covered only by the window and baseline pairs and by the raw readout pairs.

@@ -112,7 +112,14 @@ switch [current_design] {
     set_output_delay -clock clk -max 7.625 [get_ports refined_ready_o]
   }
   lh_of {
-    set_input_delay -clock clk -max 5.5 [get_ports {flush_i u_refine__rd_buf_o}]
-    set_output_delay -clock clk -max 7.625 [get_ports {u_refine__rd_data_i[*]}]
+    if {[info exists ::env(LH_GLUE_PARTS)]} {
+      set_input_delay -clock clk -max 5.5 [get_ports {flush_i u_refine__rd_buf_o}]
+      set_output_delay -clock clk -max 7.625 [get_ports {u_refine__rd_data_i[*]}]
+    } else {
+      set_input_delay -clock clk -max 5.5 [get_ports flush_i]
+      set_output_delay -clock clk -max 9.125 [get_ports {cs_req_o cs_addr_o[*]}]
+      set_input_delay -clock clk -max 11.5 [get_ports cs_gnt_i]
+      set_input_delay -clock clk -max 8.5 [get_ports pass_valid_i]
+    }
   }
 }

@@ -100,7 +100,9 @@ def of_pairs(w):
             ("u_check.neighbours_q", "u_check.neighbours_dup_q")]
     control = [(f"u_product.v{k}_q", field("u_product.check_valid_q", k - 1, 1)) for k in range(1, 6)]
     control += [(f"u_refine.v{k}_q", field("u_refine.dup_valid_q", k - 1, 1)) for k in range(1, 5)]
-    control += [("u_refine.bin_q", "u_refine.dup_bin_q"), ("u_refine.rd_buf_q", "u_refine.dup_rd_buf_q")]
+    # The buffer select drives the refinement's rd_buf_o alone, and the flow names its flop
+    # after that port.
+    control += [("u_refine.bin_q", "u_refine.dup_bin_q"), ("u_refine.rd_buf_o", "u_refine.dup_rd_buf_q")]
     results = [(f"u_check.u_result.{r}", f"u_check.u_result_dup.{r}") for r in (
         "best_sum_q", "amp_exact_q", "amp_q", "mul_acc_q", "mul_cand_q", "mul_plier_q",
         "wide_sumx_q", "wide_norm_q", "int_q")]
@@ -115,11 +117,14 @@ def ring_pairs(w):
     rest = [("u_pre.acc_q", "u_pre.check_acc_q"), ("u_win.baseline_q", "u_win.check_base_q"),
             (field("u_win.word_q", 0, lanes), "u_win.check_lane_n_q")]
     stat = w["PassIdW"] + sample + 2  # id, baseline, sat and uncorr of the status
+    # A flop that drives an output of u_win unchanged takes the name of that output, so the
+    # uncorrectable flag of a word is u_win.unc_o and the status fields above check_fail are
+    # u_win.stat_o.
     side = [(field("u_win.word_q", lanes, 1), "u_win.check_sat_n_q"),
-            ("u_win.word_unc_q", "u_win.check_unc_n_q"),
+            ("u_win.unc_o", "u_win.check_unc_n_q"),
             ("u_win.sat_seen_q", "u_win.check_sat_seen_n_q"),
             ("u_win.unc_seen_q", "u_win.check_unc_seen_n_q"),
-            (field("u_win.stat_q", 1, stat), "u_win.stat_check_q")]
+            (field("u_win.stat_o", 1, stat), "u_win.stat_check_q")]
     return [[tags + rest + side]]
 
 

@@ -20,6 +20,7 @@ RAW_LAG = 3587  # period in which a window's first word is rewritten
 RAW_BEATS = NUM_CH * 2 * WIN_WORDS
 RAW_LIMIT = 100 * 128 - 55  # cycles a readout may take on a ready sink
 FLUSH = 16  # cycles of a datapath flush
+FLUSH_LAG = 1  # cycles from flush_i to the flush of the readers
 RAW_COPY_KINDS = (6, 7, 8)  # one copy of the raw readout's voted sequencing state
 READ_COPY_KINDS = (13, 14, 15)  # one copy of the window reader's voted read position
 READ_BITS = 23
@@ -474,7 +475,9 @@ def main():
         fail("%d of %d passes accepted" % (len(accepts), n_passes))
     raw_log = read_rows(run / "raw.txt", lambda r: (int(r[0]), r[1], r[2:]))
     flush_rows = read_rows(run / "flushes_applied.txt", lambda r: [int(x) for x in r])
-    flush_starts = [r[0] for r in flush_rows]
+    # The ring registers flush_i, so its readers are flushed from the cycle after the first
+    # cycle in which the testbench drives it.
+    flush_starts = [r[0] + FLUSH_LAG for r in flush_rows]
     flush_kinds = [r[1] for r in flush_rows]
     planned = read_rows(run / "flushes.txt", lambda r: [int(x, 16) for x in r])
     if [r[1] for r in planned] != flush_kinds:
@@ -534,6 +537,11 @@ def main():
     n_fill = 0
     cover_fill_together = 0
     reports = []  # (edge that adds the entry, reader, ch, word) of every double error found
+    # The ring registers the sample bus on entry, so the writer works in each cycle from the beat
+    # of the cycle before and checks it against the lock of its own cycle. A waiting row holds
+    # the lock inputs of the row before it.
+    held_lock = (0, 0)
+    beat_q = None
     # The testbench releases reset one edge before its cycle 1, so the model starts at cycle 0.
     for cyc in range(0, last_cycle + 1):
         # A flip lands before the edge of its cycle, so a read granted a cycle earlier sees it.
@@ -550,8 +558,12 @@ def main():
         if cyc in accept_cycles:
             snapshots[cyc] = [dict(m) for m in mem]
         i = row_at.get(cyc)
-        rst_n, valid, ch, sidx, sample, sat, lock_valid, lock = \
-            stim[i][:8] if i is not None else (1, 0, 0, 0, 0, 0, 0, 0)
+        rst_n = stim[i][0] if i is not None else 1
+        if i is not None:
+            held_lock = tuple(stim[i][6:8])
+        lock_valid, lock = held_lock
+        valid, ch, sidx, sample, sat = beat_q if beat_q is not None else (0, 0, 0, 0, 0)
+        beat_q = tuple(stim[i][1:6]) if i is not None and rst_n and stim[i][1] else None
         if not rst_n:
             reset_cycles.append(cyc)
             lane = [[0] * 4 for _ in range(NUM_CH)]
