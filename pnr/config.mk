@@ -90,10 +90,14 @@ endif
 
 # TIMING REPAIR
 export TNS_END_PERCENT = 100
-# Hold is repaired to 0.4 ns because routing moved it by more than 0.3 ns at the FIR history
-# macro of lh_front. Repaired to 0.2 ns, the macro's data inputs ended at -0.107 ns in the slow
-# corner, where its hold time is 0.86 ns and grows with the input slew.
+export HOLD_SLACK_MARGIN = 0.2
+
+# Repaired to 0.2 ns, the data inputs of the FIR history macro in lh_front ended at -0.107 ns
+# after routing, because the macro's hold time of 0.86 ns grows with the routed input slew. A
+# 0.4 ns margin everywhere made lh_out -C reach the resizer's buffer limit at 8,647 hold buffers.
+ifeq ($(DESIGN_NAME),lh_front)
 export HOLD_SLACK_MARGIN = 0.4
+endif
 export SKIP_LAST_GASP = 1
 
 # FINISH
