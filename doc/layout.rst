@@ -14,10 +14,9 @@ Blocks
 
 The synthesized -C design has about 1,000,000 cells, so it is not laid out in one piece. Six
 units are laid out whole: ``lh_front``, ``lh_ring``, ``lh_sched``, ``lh_cstore``, ``lh_class``
-and ``lh_out``. ``lh_sched`` has 105,151 cells after the flow's synthesis, and ``make synth``
-counts about 58,500 of them as buffers that the flow removes, so it is placed at about the size
-of ``lh_out``. ``lh_fft`` and
-``lh_of`` are laid out by their submodules. Every cell of these two units is in exactly one
+and ``lh_out``. ``lh_sched`` has 106,482 cells after the flow's synthesis, and 58,437 of them
+are buffers that the flow removes, so it is placed at about the size of ``lh_out``. ``lh_fft``
+and ``lh_of`` are laid out by their submodules. Every cell of these two units is in exactly one
 block:
 
 - ``lh_fft_input``, ``lh_fft_split``, ``lh_fft_isplit`` and ``lh_fft_energy``.
@@ -26,37 +25,38 @@ block:
 - ``lh_of_fetch``, ``lh_of_product``, ``lh_of_refine`` and ``lh_of_check``, and
   ``lh_of_peak``, which covers both coarse peak searches.
 - a glue block per unit (flow variant ``glue``), which holds the logic outside the submodules.
-  In ``lh_fft`` that is the fault register and the handshake gates of the energy check, with
-  the inverse output register of ``lh_fft_pipe``. In ``lh_of`` it is the two check-buffer
-  macros, the peak queue and the side register.
+  In ``lh_fft`` that is the flush register and its copy for the port masks, the masks, the
+  fault register and the handshake gates of the energy check, with the inverse output register
+  of ``lh_fft_pipe``. In ``lh_of`` it is the flush register, the two check-buffer macros, the
+  peak queue and the side register.
 
 The glue block reads the submodules as black boxes, and ``pnr/glue.tcl`` removes their
 instances so that the nets which reached them become ports. A port on a net that reaches no
 glue cell is removed too, because it is only a wire between two blocks. A block's ports are its
 own module ports, so the wires between blocks are not part of any layout.
 
-The cell counts after synthesis, with the buffers that the flow removes at the floorplan, are
-listed below.
+The cell counts after the flow's synthesis, with the buffers that the flow removes at the
+floorplan, are listed below.
 
 ==================  =======  =======  =====  ======
 Block               Cells    Buffers  Flops  Macros
 ==================  =======  =======  =====  ======
-``lh_fft_input``    450      17       85     0
+``lh_fft_input``    442      18       85     0
 ``lh_fft_pair`` s1  28,053   7,418    1,363  6
 ``lh_fft_pair`` s2  22,785   3,022    1,337  6
 ``lh_fft_pair`` s3  23,730   2,835    3,618  0
 ``lh_fft_pair`` s4  19,707   2,480    1,702  0
 ``lh_fft_pair`` s5  3,564    430      511    0
-``lh_fft_split``    20,192   2,718    1,418  4
-``lh_fft_isplit``   21,617   2,949    1,136  2
-``lh_fft_energy``   181,144  93,464   5,555  0
-``lh_fft`` glue     164      7        66     0
+``lh_fft_split``    20,010   2,685    1,418  4
+``lh_fft_isplit``   21,920   3,037    1,136  2
+``lh_fft_energy``   181,058  93,435   5,555  0
+``lh_fft`` glue     173      7        68     0
 ``lh_of_fetch``     2,200    270      610    0
 ``lh_of_product``   106,217  54,588   2,787  0
 ``lh_of_peak``      2,810    369      312    0
 ``lh_of_refine``    191,316  97,588   3,326  0
-``lh_of_check``     32,198   9,352    2,799  0
-``lh_of`` glue      815      58       187    2
+``lh_of_check``     31,661   9,136    2,799  0
+``lh_of`` glue      797      55       188    2
 ==================  =======  =======  =====  ======
 
 ``lh_of_refine`` (about 94,000 cells without buffers) and ``lh_fft_energy`` (about 88,000)
@@ -85,37 +85,42 @@ Constraints
 The clock ``clk_i`` has a period of 15.625 ns (64 MHz). The maximum port delays divide every
 path between two blocks into shares that add up to the cycle, so blocks that meet their own
 setup constraints also meet the assembled path if no wire between blocks takes more than
-0.5 ns. A
-block output must be valid 7.0 ns after the clock edge, and a block input may arrive
+0.5 ns. A block output must be valid 7.0 ns after the clock edge, and a block input may arrive
 7.5 ns after it. The 0.5 ns between them is left to the wire, which also holds the one gate
 that ``lh_top`` places on two of these wires (the pass handshake into ``lh_of`` and the OR of
 two voter flags into ``lh_out``). The ports of the IP are held to the same figures. The reset
 input is timed like the other inputs because it leaves the top level's synchronizer on the
 clock. There is no timing exception.
 
-Some paths pass through a block without a register:
+We found the paths that pass through a block without a register by timing every input to
+every output of each synthesized block. On the present RTL they are:
 
 - the store's grant, which ``lh_cstore_arb`` forms from the filter and classifier requests in
-  the same cycle, and which feeds the fetch state of ``lh_class`` and ``lh_of``. The filter's
-  request is itself formed from its flush input and FIFO counts.
-- the flush of ``lh_sched``, which ``lh_ring`` gates into ``pass_ready_o``, ``win_valid_o``
-  and ``stat_valid_o``. ``lh_fft`` then forms ``win_ready_o`` from ``win_valid_i``.
+  the same cycle, and which feeds the fetch state of ``lh_class`` and ``lh_of``.
 - ``rec_ready_o`` of ``lh_out``, which ``lh_class`` passes on to ``lh_sched``.
 - the store's ``wr_ready_o``, which ``lh_out`` passes to ``pready_o`` and ``pslverr_o``.
-- the flush inside ``lh_fft`` and ``lh_of``, into the handshakes between their blocks and
-  between the two units.
-- the handshakes between the blocks of ``lh_fft`` and ``lh_of`` listed below, which we found
-  by timing every input to every output of each synthesized block.
+- the flush register of the ``lh_of`` glue, which ``lh_of_fetch``, ``lh_of_product``,
+  ``lh_of_refine`` and ``lh_of_check`` gate into their handshakes, ``cs_req_o`` and
+  ``res_valid_o`` among them.
+- the handshakes between the blocks of ``lh_fft`` and ``lh_of`` listed below, and the port
+  masks of the ``lh_fft`` glue, which gate every handshake of the unit and the strobes into the
+  energy check.
+
+``lh_ring`` and ``lh_sched`` have no such path in either variant, and no block of ``lh_fft``
+passes its flush input on. ``lh_ring``, ``lh_fft`` and ``lh_of`` register the flush of
+``lh_sched`` on entry, so ``flush_o`` and the flush inputs of the units keep the 7.0 ns and
+7.5 ns above.
 
 An output that starts such a path must be valid 5.0 ns after the edge, and the block it passes
-through is given 2.5 ns, so that block's output is valid at 8.0 ns. The store's path is longer,
-and its cycle is split as follows:
+through is given 2.5 ns, so that block's output is valid at 8.0 ns. The glue of ``lh_fft``
+holds a single gate on each of its paths and is given 1.0 ns. The store's path is longer, and
+its cycle is split as follows:
 
-- 6.5 ns for ``lh_class`` or ``lh_of`` to present its request and address,
+- 6.5 ns for ``lh_class`` or ``lh_of_fetch`` to present its request and address,
 - 0.5 ns of wire,
 - 4.0 ns from request to grant in ``lh_cstore``,
 - 0.5 ns of wire,
-- 4.125 ns from the grant to the fetch state of ``lh_class`` or ``lh_of``.
+- 4.125 ns from the grant to the fetch state of ``lh_class`` or ``lh_of_fetch``.
 
 The ports that differ from the 7.5 ns and 7.0 ns above are listed below, with the time after
 the clock edge at which each is valid. An output's delay in the SDC is the cycle minus that
@@ -132,61 +137,82 @@ Block          Ports                                                Direction  V
 ``lh_class``   ``cs_gnt_i``                                         in         11.5 ns
 ``lh_class``   ``rec_ready_i``                                      in         5.5 ns
 ``lh_class``   ``rec_ready_o``                                      out        8.0 ns
-``lh_ring``    ``flush_i``                                          in         5.5 ns
-``lh_ring``    ``pass_ready_o``, ``win_valid_o``, ``stat_valid_o``  out        8.0 ns
-``lh_ring``    ``win_ready_i``                                      in         11.5 ns
+``lh_ring``    ``win_ready_i``                                      in         10.0 ns
 ``lh_out``     ``rec_ready_o``                                      out        5.0 ns
 ``lh_out``     ``cs_wr_ready_i``                                    in         5.5 ns
 ``lh_out``     ``pready_o``, ``pslverr_o``                          out        8.0 ns
-``lh_sched``   ``flush_o``                                          out        5.0 ns
-``lh_sched``   ``pass_ready_i``, ``stat_valid_i``, ``rec_ready_i``  in         8.5 ns
+``lh_sched``   ``rec_ready_i``, ``res_valid_i``                     in         8.5 ns
 =============  ===================================================  =========  ========
 
-The flush of ``lh_sched`` reaches every block of ``lh_fft`` and ``lh_of`` at 5.5 ns. The other
-rows of these units are listed by block. A glue port is named after the submodule port it
-reaches, with two underscores between instance and port (``u_refine__rd_buf_o``).
+The rows of ``lh_fft`` and ``lh_of`` are listed by block. A glue port is named after the
+submodule port it reaches, with two underscores between instance and port
+(``u_refine__rd_buf_o``). The ``lh_of`` glue has a single flush port (``u_check__flush_i``),
+which reaches every block of the unit. The last rows hold ``lh_of`` as one design, for a timing
+run of the whole unit.
 
 ==================  ==============================================  =========  ========
 Block               Ports                                           Direction  Valid at
 ==================  ==============================================  =========  ========
-``lh_fft_input``    ``win_valid_i``                                 in         8.5 ns
 ``lh_fft_input``    ``inv_started_i``, ``inv_full_i``               in         5.5 ns
-``lh_fft_input``    ``win_ready_o``                                 out        11.0 ns
-``lh_fft_input``    ``inv_read_o``                                  out        8.0 ns
-``lh_fft_pair``     ``out_tag_o``                                   out        5.0 ns
+``lh_fft_input``    ``written_i``                                   in         8.5 ns
+``lh_fft_input``    ``win_valid_i``                                 in         9.0 ns
+``lh_fft_input``    ``win_ready_o``, ``inv_read_o``                 out        8.0 ns
+``lh_fft_pair`` s5  ``out_tag_o``                                   out        5.0 ns
 ``lh_fft_split``    ``wr_tag_i``                                    in         5.5 ns
-``lh_fft_split``    ``xbin_ready_i``                                in         10.5 ns
+``lh_fft_split``    ``xbin_ready_i``                                in         12.0 ns
 ``lh_fft_split``    ``written_o``                                   out        8.0 ns
 ``lh_fft_isplit``   ``read_i``                                      in         8.5 ns
+``lh_fft_isplit``   ``ybin_valid_i``                                in         9.0 ns
 ``lh_fft_isplit``   ``started_o``, ``full_o``                       out        5.0 ns
-``lh_fft_energy``   ``win_valid_i``                                 in         12.5 ns
+``lh_fft_energy``   ``win_valid_i``                                 in         10.0 ns
 ``lh_fft_energy``   ``xbin_valid_i``                                in         12.0 ns
 ``lh_fft_energy``   ``ybin_valid_i``                                in         9.0 ns
-``lh_fft`` glue     ``win_valid_i``                                 in         8.5 ns
+``lh_fft`` glue     ``u_input__win_ready_o``                        in         8.5 ns
 ``lh_fft`` glue     ``xbin_ready_i``                                in         10.5 ns
-``lh_fft`` glue     ``u_input__win_ready_o``                        in         11.5 ns
-``lh_fft`` glue     ``u_energy__win_valid_i``                       out        12.0 ns
-``lh_fft`` glue     ``u_energy__xbin_valid_i``                      out        11.5 ns
-``lh_fft`` glue     ``u_energy__ybin_valid_i``                      out        8.5 ns
+``lh_fft`` glue     ``u_input__win_valid_i``, ``xbin_valid_o``,     out        8.5 ns
+                    ``u_isplit__ybin_valid_i``, ``ybin_ready_o``,
+                    ``u_energy__ybin_valid_i``, ``chk_valid_o``
+``lh_fft`` glue     ``win_ready_o``, ``u_energy__win_valid_i``      out        9.5 ns
+``lh_fft`` glue     ``u_split__xbin_ready_i``,                      out        11.5 ns
+                    ``u_energy__xbin_valid_i``
+``lh_of_fetch``     ``flush_i``                                     in         5.5 ns
 ``lh_of_fetch``     ``cs_req_o``, ``cs_addr_o``                     out        6.5 ns
 ``lh_of_fetch``     ``cs_gnt_i``, ``coef_ready_i``                  in         11.5 ns
-``lh_of_fetch``     ``pass_valid_i``                                in         8.5 ns
+``lh_of_product``   ``flush_i``                                     in         5.5 ns
+``lh_of_product``   ``xbin_valid_i``, ``ybin_ready_i``              in         9.0 ns
 ``lh_of_product``   ``coef_ready_o``                                out        11.0 ns
 ``lh_of_product``   ``xbin_ready_o``                                out        10.0 ns
+``lh_of_refine``    ``flush_i``                                     in         5.5 ns
 ``lh_of_refine``    ``rd_buf_o``                                    out        5.0 ns
 ``lh_of_refine``    ``rd_data_i``, ``refined_ready_i``              in         8.5 ns
-``lh_of_check``     ``refined_ready_o``                             out        8.0 ns
+``lh_of_check``     ``flush_i``                                     in         5.5 ns
+``lh_of_check``     ``fchk_valid_i``                                in         9.0 ns
+``lh_of_check``     ``refined_ready_o``, ``res_valid_o``            out        8.0 ns
+``lh_of`` glue      ``u_check__flush_i``                            out        5.0 ns
 ``lh_of`` glue      ``u_refine__rd_buf_o``                          in         5.5 ns
 ``lh_of`` glue      ``u_refine__rd_data_i``                         out        8.0 ns
+``lh_of`` unit      ``cs_req_o``, ``cs_addr_o``                     out        6.5 ns
+``lh_of`` unit      ``cs_gnt_i``                                    in         11.5 ns
+``lh_of`` unit      ``xbin_valid_i``, ``ybin_ready_i``,             in         9.0 ns
+                    ``fchk_valid_i``
+``lh_of`` unit      ``xbin_ready_o``                                out        10.0 ns
+``lh_of`` unit      ``res_valid_o``                                 out        8.0 ns
 ==================  ==============================================  =========  ========
 
-Two chains are longer than one block. The product forms ``xbin_ready_o`` from the
-coefficient handshake and ``coef_ready_o`` also from the arriving bin, so the transform's
-``xbin_ready_i`` arrives at 10.5 ns and the fetch block's ``coef_ready_i`` at 11.5 ns. The input
-block passes ``win_ready_o`` at 11.0 ns to the ring and to the glue, which gates it into the
-energy check at 12.0 ns, leaving ``lh_fft_energy`` 3.1 ns from ``win_valid_i``. The tightest
-share is that of the filter's fetch block, because its flush input arrives at 5.5 ns and leaves
-1.0 ns to ``cs_req_o``.
+Three chains are longer than one block:
+
+- ``lh_fft_isplit`` presents ``started_o`` and ``full_o`` at 5.0 ns, the input block forms
+  ``win_ready_o`` from them by 8.0 ns, and the glue masks it, so the ring's ``win_ready_i`` and
+  the energy check's ``win_valid_i`` arrive at 10.0 ns.
+- the product forms ``xbin_ready_o`` from the coefficient handshake by 10.0 ns, and the glue
+  gates it into the split's ``xbin_ready_i`` and the energy check's ``xbin_valid_i``, which
+  arrive at 12.0 ns.
+- the split's ``xbin_valid_o`` leaves the glue at 8.5 ns, and the product forms
+  ``coef_ready_o`` from it and from the coefficient word by 11.0 ns, so the fetch block's
+  ``coef_ready_i`` arrives at 11.5 ns.
+
+The tightest share is that of the filter's fetch block, because its flush input arrives at
+5.5 ns and leaves 1.0 ns to ``cs_req_o``.
 
 Every port has a minimum delay of 0.5 ns, in and out. These do not add up across a path in
 the same way, so hold between blocks is left to the assembly.
@@ -208,10 +234,11 @@ Flow settings
 - The pins are kept off every die edge that lies within 100 um of a macro, along the macro and
   100 um beyond its ends (``pnr/io.tcl``). The macros block Metal2 to Metal4, so such a pin is
   reached only through the strip between macro and edge.
-- Hold is repaired to a margin of 0.4 ns. The flow does not repair timing after detailed
-  routing, and in ``lh_front`` routing moved the hold slack at the FIR history macro by more
-  than 0.3 ns. The macro's hold time is 0.86 ns at the slow corner and grows with the slew at
-  its data inputs.
+- Hold is repaired to a margin of 0.2 ns, and to 0.4 ns in ``lh_front``. The flow does not
+  repair timing after detailed routing. Repaired to 0.2 ns, the data inputs of the FIR history
+  macro in ``lh_front`` ended at -0.107 ns after routing, because the macro's hold time of
+  0.86 ns at the slow corner grows with the slew at its data inputs. With 0.4 ns in every
+  block, ``lh_out`` -C reached the resizer's buffer limit after 8,647 hold buffers.
 - The macros are placed by the flow's macro placer. Their VDD!, VDDARRAY! and VSS! pins on
   Metal4 are joined by Metal5 stripes at a 20 um pitch, because VDD! only covers the
   macro's periphery band, and the stripes meet the TopMetal1 and TopMetal2 grid.
