@@ -14,7 +14,7 @@ Blocks
 
 The synthesized -C design has about 1,000,000 cells, so it is not laid out in one piece. Six
 units are laid out whole: ``lh_front``, ``lh_ring``, ``lh_sched``, ``lh_cstore``, ``lh_class``
-and ``lh_out``. ``lh_sched`` has 106,482 cells after the flow's synthesis, and 58,437 of them
+and ``lh_out``. ``lh_sched`` has 108,500 cells after the flow's synthesis, and 59,515 of them
 are buffers that the flow removes, so it is placed at about the size of ``lh_out``. ``lh_fft``
 and ``lh_of`` are laid out by their submodules. Every cell of these two units is in exactly one
 block:
@@ -42,14 +42,14 @@ floorplan, are listed below.
 Block               Cells    Buffers  Flops  Macros
 ==================  =======  =======  =====  ======
 ``lh_fft_input``    442      18       85     0
-``lh_fft_pair`` s1  28,053   7,418    1,363  6
-``lh_fft_pair`` s2  22,785   3,022    1,337  6
-``lh_fft_pair`` s3  23,730   2,835    3,618  0
-``lh_fft_pair`` s4  19,707   2,480    1,702  0
-``lh_fft_pair`` s5  3,564    430      511    0
+``lh_fft_pair`` s1  28,205   7,478    1,363  6
+``lh_fft_pair`` s2  22,287   2,900    1,337  6
+``lh_fft_pair`` s3  23,449   2,805    3,618  0
+``lh_fft_pair`` s4  19,764   2,539    1,702  0
+``lh_fft_pair`` s5  3,593    447      511    0
 ``lh_fft_split``    20,010   2,685    1,418  4
 ``lh_fft_isplit``   21,920   3,037    1,136  2
-``lh_fft_energy``   181,058  93,435   5,555  0
+``lh_fft_energy``   168,925  87,342   5,536  0
 ``lh_fft`` glue     173      7        68     0
 ``lh_of_fetch``     2,200    270      610    0
 ``lh_of_product``   106,217  54,588   2,787  0
@@ -59,7 +59,7 @@ Block               Cells    Buffers  Flops  Macros
 ``lh_of`` glue      797      55       188    2
 ==================  =======  =======  =====  ======
 
-``lh_of_refine`` (about 94,000 cells without buffers) and ``lh_fft_energy`` (about 88,000)
+``lh_of_refine`` (about 94,000 cells without buffers) and ``lh_fft_energy`` (about 82,000)
 are the largest blocks, and ``lh_of_refine`` has no submodule to split it by. At the rate of
 the ``lh_out`` -R run below, about 19,000 cells an hour on two cores, each of them needs about
 five hours, and ``make pnr`` needs about eleven hours at ``-j3``. These are estimates, and
