@@ -258,22 +258,64 @@ Results
 -------
 
 Cells are the standard cells of the routed block without fill cells, and the area is the
-die area with the macros. Area is in mm2, slack in ns and time in hours of wall time on two
-cores, summed over the flow steps.
+die area with the macros. Area is in mm2, slack in ns and time in hours of wall time, summed
+over the flow steps. Unrouted counts the signal nets with two or more pins and no wire. Every
+run used two cores of a shared machine, and the commit is the one whose tree the flow read.
 
-No block has finished the flow under the present settings. The runs of ``lh_out`` -R and of
-``lh_front`` under them were started last and had not finished when this note was written.
-``lh_out`` -C failed at clock tree synthesis under them, because hold repair to 0.4 ns reached
-the resizer's buffer limit after 8,647 hold buffers and could not meet the margin. ``lh_cstore`` in both variants and ``lh_class`` finished under the earlier settings
-(40% utilization, density 0.60, the platform's 5% derating and 17.5 um margin, hold repaired to
-0.2 ns) and met every target. They were not run again. The worst setup path of ``lh_cstore``
--C and of ``lh_class`` at the slow corner is on the store's request and grant. In
-``lh_cstore`` -C it runs from ``rd_req_i`` to ``rd_gnt_o`` and takes 2.87 ns of the store's
-4.0 ns share, and in ``lh_class`` it runs from ``cs_gnt_i`` to the fetch state with 1.21 ns of
-slack. In ``lh_cstore`` -R it runs from the write buffer's count to ``wr_ready_o``, whose
-share is 5.0 ns, with 0.475 ns of slack.
+Present settings
+~~~~~~~~~~~~~~~~
 
-The settings were chosen from the runs below, all on two cores of a shared machine.
+``lh_front`` met every target on the present settings. It read commit ``d0ae523``, whose RTL
+of ``lh_front``, settings and 0.4 ns hold margin for it are those of the present tree, and the
+SDC has no case for it. Its first detailed routing ended during antenna repair without a
+result, and the flow was resumed from the global-routing result of the same tree. The time
+below leaves out that lost attempt. Detailed routing ended with no violation and no antenna
+violation after antenna repair (19 diodes), and every cell reached the supply grid.
+
+==============  =======  =======  ======  =====  ==========  =========  ==========  =========  ===  ========  ====
+Block           Variant  Commit   Cells   Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Unrouted  Time
+==============  =======  =======  ======  =====  ==========  =========  ==========  =========  ===  ========  ====
+``lh_front``    both     d0ae523  29,595  1.728  +0.672      +0.308     +5.178      +0.128     0    0         2.5
+==============  =======  =======  ======  =====  ==========  =========  ==========  =========  ===  ========  ====
+
+The following runs had not finished when this note was written:
+
+- ``lh_out`` -C and ``lh_out`` -R, on commit ``6b94aec``, whose settings and ``lh_out``
+  constraints are those of the present tree. Both passed clock tree synthesis with hold
+  repaired to 0.2 ns (3,771 and 4,158 hold buffers) and global routing with no overflow, with
+  setup slack of +0.350 ns and +0.595 ns after global routing. The detailed-routing passes of
+  -C ended with 25,760, 7,501, 6,034, 191, 1 and 0 violations, and those of -R with 30,874,
+  8,739 and 7,117.
+- ``lh_ring`` -C, on commit ``46ea555``, which was started after ``lh_front``.
+
+``lh_ring`` -R, ``lh_sched`` in both variants, ``lh_class``, ``lh_cstore`` in both variants
+and every block of ``lh_fft`` and ``lh_of`` have not been run on the present settings. The
+blocks of ``lh_fft`` and ``lh_of``, ``lh_ring`` and ``lh_sched`` were synthesized by the flow
+on their present RTL for the cell counts and the port shares above.
+
+Earlier settings
+~~~~~~~~~~~~~~~~
+
+``lh_cstore`` in both variants and ``lh_class`` finished under the earlier settings (40%
+utilization, density 0.60, the platform's 5% derating and 17.5 um margin, hold repaired to
+0.2 ns) and met every target. Every net was routed and every cell reached the supply grid.
+Their RTL has not changed since, and they have not been run on the present settings.
+
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===
+Block          Variant  Cells      Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===
+``lh_class``   -C       19,581     0.740  +1.206      +0.356     +2.096      +0.193     0
+``lh_cstore``  -C       17,168     8.761  +1.130      +0.212     +2.829      +0.132     0
+``lh_cstore``  -R       17,203     8.758  +0.475      +0.103     +2.773      +0.101     0
+=============  =======  =========  =====  ==========  =========  ==========  =========  ===
+
+The worst setup path of ``lh_cstore`` -C and of ``lh_class`` at the slow corner is on the
+store's request and grant. In ``lh_cstore`` -C it runs from ``rd_req_i`` to ``rd_gnt_o`` and
+takes 2.87 ns of the store's 4.0 ns share, and in ``lh_class`` it runs from ``cs_gnt_i`` to the
+fetch state with 1.21 ns of slack. In ``lh_cstore`` -R it runs from the write buffer's count to
+``wr_ready_o``, whose share is 5.0 ns, with 0.475 ns of slack.
+
+The settings were chosen from the runs below.
 
 - ``lh_out`` -R with the earlier settings passed global routing with no overflow. Its
   detailed-routing passes ended with 106,669 and 74,135 violations, most of them Metal2 shorts
@@ -288,22 +330,9 @@ The settings were chosen from the runs below, all on two cores of a shared machi
 - ``lh_front`` with a 30% derating and density 0.45 failed global routing with an overflow of
   2,263, all of it at the top edge, where the pin placer had put 329 pins behind the macro.
   With the pins kept off that edge it passed, and its passes ended with 14,082, 6,516, 5,581,
-  318, 5 and 0 violations in 58 minutes. That run is in the table. It missed hold at the data
-  inputs of the FIR history macro, which led to the 0.4 ns hold margin.
-
-=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
-Block          Variant  Cells      Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Time
-=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
-``lh_front``   both     25,695     1.297  +1.642      -0.107     +5.579      -0.024     0    1.6
-``lh_class``   -C       19,581     0.740  +1.206      +0.356     +2.096      +0.193     0    \-
-``lh_cstore``  -C       17,168     8.761  +1.130      +0.212     +2.829      +0.132     0    \-
-``lh_cstore``  -R       17,203     8.758  +0.475      +0.103     +2.773      +0.101     0    \-
-=============  =======  =========  =====  ==========  =========  ==========  =========  ===  ====
-
-The ``lh_front`` row comes from the run with a 30% derating, density 0.45, 40% utilization and
-a 0.2 ns hold margin, and the other rows from the earlier settings. Every routed net was
-complete and every cell reached the supply grid in these runs. ``lh_ring`` in both variants,
-``lh_sched`` in both variants and every block of ``lh_fft`` and ``lh_of`` have not been run
-through the flow. The blocks of ``lh_fft`` and ``lh_of`` and ``lh_sched`` were synthesized by
-the flow for the cell counts above, and their ports were timed on those netlists for the
-shares in Constraints.
+  318, 5 and 0 violations in 58 minutes. With 40% utilization and hold repaired to 0.2 ns
+  it ended with setup slack of +1.642 ns (slow) and +5.579 ns (fast) and hold slack of
+  -0.107 ns and -0.024 ns at the data inputs of the FIR history macro, which led to the 0.4 ns
+  hold margin of ``lh_front``.
+- ``lh_out`` -C with hold repaired to 0.4 ns failed at clock tree synthesis. Hold repair
+  reached the resizer's buffer limit after 8,647 hold buffers and could not meet the margin.
