@@ -285,7 +285,8 @@ The following runs had not finished when this note was written:
   repaired to 0.2 ns (3,771 and 4,158 hold buffers) and global routing with no overflow, with
   setup slack of +0.350 ns and +0.595 ns after global routing. The detailed-routing passes of
   -C ended with 25,760, 7,501, 6,034, 191, 1 and 0 violations, and those of -R with 30,874,
-  8,739 and 7,117.
+  8,739, 7,117, 264 and 0. The check after routing found 67 antenna violations in -C, and -C
+  was routing again after antenna repair.
 - ``lh_ring`` -C, on commit ``46ea555``, which was started after ``lh_front``.
 
 ``lh_ring`` -R, ``lh_sched`` in both variants, ``lh_class``, ``lh_cstore`` in both variants
