@@ -265,7 +265,8 @@ run used two cores of a shared machine, and the commit is the one whose tree the
 Present settings
 ~~~~~~~~~~~~~~~~
 
-``lh_front`` met every target on the present settings. It read commit ``d0ae523``, whose RTL
+``lh_front`` and ``lh_out`` -C met every target on the present settings. ``lh_out`` -C read
+commit ``6b94aec``, whose settings and ``lh_out`` constraints are those of the present tree. It read commit ``d0ae523``, whose RTL
 of ``lh_front``, settings and 0.4 ns hold margin for it are those of the present tree, and the
 SDC has no case for it. Its first detailed routing ended during antenna repair without a
 result, and the flow was resumed from the global-routing result of the same tree. The time
@@ -276,17 +277,16 @@ violation after antenna repair (19 diodes), and every cell reached the supply gr
 Block           Variant  Commit   Cells   Area   Setup slow  Hold slow  Setup fast  Hold fast  DRC  Unrouted  Time
 ==============  =======  =======  ======  =====  ==========  =========  ==========  =========  ===  ========  ====
 ``lh_front``    both     d0ae523  29,595  1.728  +0.672      +0.308     +5.178      +0.128     0    0         2.5
+``lh_out``      -C       6b94aec  47,694  2.715  +0.472      +0.460     +1.668      +0.190     0    0         2.8
 ==============  =======  =======  ======  =====  ==========  =========  ==========  =========  ===  ========  ====
 
 The following runs had not finished when this note was written:
 
-- ``lh_out`` -C and ``lh_out`` -R, on commit ``6b94aec``, whose settings and ``lh_out``
-  constraints are those of the present tree. Both passed clock tree synthesis with hold
-  repaired to 0.2 ns (3,771 and 4,158 hold buffers) and global routing with no overflow, with
-  setup slack of +0.350 ns and +0.595 ns after global routing. The detailed-routing passes of
-  -C ended with 25,760, 7,501, 6,034, 191, 1 and 0 violations, and those of -R with 30,874,
-  8,739, 7,117, 264 and 0. The check after routing found 67 antenna violations in -C, and -C
-  was routing again after antenna repair.
+- ``lh_out`` -R, on commit ``6b94aec``. It passed clock tree synthesis with hold repaired to
+  0.2 ns (4,158 hold buffers) and global routing with no overflow and +0.595 ns of setup
+  slack, and its detailed-routing passes ended with 30,874, 8,739, 7,117, 264 and 0
+  violations. ``lh_out`` -C took the same path (3,771 hold buffers, passes ending with 25,760,
+  7,501, 6,034, 191, 1 and 0 violations, and a second routing after antenna repair).
 - ``lh_ring`` -C, on commit ``46ea555``, which was started after ``lh_front``.
 
 ``lh_ring`` -R, ``lh_sched`` in both variants, ``lh_class``, ``lh_cstore`` in both variants

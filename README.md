@@ -99,8 +99,8 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | `make coverage` | Verilator line, branch and cover-point figures per unit over the shipped RTL of both variants, from the unit testbenches (data left by `make test`) and eight top-level tests on a coverage build, against 90%, with the exclusions in `dv/coverage/exclusions.tsv`; an unhit cover point fails unless it is in `dv/tests/known_issues.txt` |
 | `make accept` | top-level acceptance tests at full counts |
 | `make mutants` | the 32 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy of the tree |
-| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step and a size table per unit with the buffers that synthesis inserts, then a floorplan with the SRAM macros grouped by unit, a global placement, `repair_design`, buffering of the constant nets it leaves above the fanout limit, and timing with wires estimated from the placement, then the checks of compared register pairs and voted copies |
-| `make pnr` | the OpenROAD flow on lh_front, lh_class, lh_out, lh_cstore and lh_ring as in -C, and on lh_out, lh_cstore and lh_ring again as in -R (`make pnr-lh_ring_r`), each whole, from one `pnr/config.mk` and `pnr/constraint.sdc`, whose port delays split every path between blocks into shares of the cycle, and a table of cells, area, setup and hold slack at the slow and fast corners and router DRC count (`doc/layout.rst`) |
+| `make synth` | synthesis of both variants with the OpenROAD flow's Yosys step and a size table per unit with the buffers that synthesis inserts, then a floorplan with the SRAM macros grouped by unit, a global placement, `repair_design`, buffering of the constant nets it leaves above the fanout limit, `repair_timing` for setup, and timing with wires estimated from the placement, then the checks of compared register pairs and voted copies; it fails on negative setup slack after the last repair or on a lost pair or copy, after both variants have run |
+| `make pnr` | the OpenROAD flow on lh_front, lh_ring, lh_sched, lh_cstore, lh_class and lh_out whole, on lh_ring, lh_sched, lh_cstore and lh_out again as in -R (`make pnr-lh_ring_r`), and on lh_fft and lh_of by their submodules and a glue block each for the logic outside them (26 runs), all from one `pnr/config.mk` and `pnr/constraint.sdc`, whose port delays split every path between blocks into shares of the cycle, then a table of cells, area, setup and hold slack at the slow and fast corners, router DRC count and unrouted nets (`doc/layout.rst`); it fails when a block misses a target; `make -j3 pnr` runs three at a time |
 | `make gate` | the netlists of `make synth` with their cells expanded from the SG13G2 Liberty file and the SRAM macros on the PDK's models: `smoke` and `smoke_r` and the forced voted copy of design review R1 in Verilator, and a start from X in Icarus |
 
 `make test` is the test command. CI (`.ci/run`) runs `make lint`, `make test`, `make elab`,
@@ -132,11 +132,11 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Deliberate test bugs caught | all, at most two waived as equivalent | 32 of 32 (30 drawn at first, 2 later for lh_class, and m33 drawn for lh_out when the line of m30 left), none waived | `make mutants` |
 | Watchdog stops at 500 events/s | every trigger one record, the affected events re-run or flagged as specified | 7 datapath stops, a window reader stop, a classifier stop, and flips of a voted copy of the window reader's read position and of the formatter state: every record equal to the model told how each pass ended, 6 expiries, CNT_TMR 2 | `make test` (`wd_stops`) |
 | Coefficient fetch upsets at the top | caught | 8 of 8 caught, 4 of them through a watchdog expiry | `make test` (`coef_fetch_upsets`) |
-| Formal proofs | every proof passes and fails on its deliberate fault | 13 of 13 proofs pass (FIFO at two depths, store arbiter at two bounds, event queue to depth 13, pass ids to depth 20, four watchdog properties, record formatter unbounded and to depth 12, output stage unbounded), 23 of 23 faults fail, in 10 min on a loaded machine | `make formal` |
+| Formal proofs | every proof passes and fails on its deliberate fault | 13 of 13 proofs pass (FIFO at two depths, store arbiter at two bounds, event queue to depth 13, pass ids to depth 20, four watchdog properties, record formatter unbounded and to depth 12, output stage unbounded), 24 of 24 faults fail, in 10 min on a loaded machine | `make formal` |
 | Line and branch coverage | 90% of lines and of branches | 99.3% of lines (4,906 of 4,939) and 99.2% of branches (1,399 of 1,410, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
-| Synthesized size with SRAM macros | none | -C: 1,007,219 cells (487,445 of them buffers inserted by synthesis), 58,545 flops, 20.95 mm2. -R: 1,014,448 cells (493,234 buffers), 57,392 flops, 20.92 mm2 | `make synth` |
-| Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | lh_cstore -C: 17,168 cells, setup +1.130 / +2.829 ns and hold +0.212 / +0.132 ns (slow / fast), 0 DRC. lh_cstore -R: 17,203 cells, setup +0.475 / +2.773 ns and hold +0.103 / +0.101 ns, 0 DRC. lh_class: 19,581 cells, setup +1.206 / +2.096 ns and hold +0.356 / +0.193 ns, 0 DRC. No other block has finished (Known issues) | `make pnr-lh_cstore`, `make pnr-lh_cstore_r`, `make pnr-lh_class` |
-| Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` | 0 ns or more | -C -5.144 ns (3,127 failing endpoints), -R -6.046 ns (2,682). Every unit's worst path starts at the datapath watchdog's flush count. Before the watchdog and this round's fixes: -C -2.250 ns, -R -1.634 ns | `make synth` |
+| Synthesized size with SRAM macros | none | -C: 976,229 cells (471,206 of them buffers inserted by synthesis), 57,190 flops, 20.64 mm2. -R: 987,284 cells (478,818 buffers), 56,010 flops, 20.70 mm2 | `make synth` |
+| Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | On the present flow settings: lh_front 29,595 cells, setup +0.672 / +5.178 ns and hold +0.308 / +0.128 ns (slow / fast), 0 DRC. lh_out -C 47,694 cells, setup +0.472 / +1.668 ns and hold +0.460 / +0.190 ns, 0 DRC. On the earlier settings, RTL unchanged since: lh_cstore -C and -R and lh_class met every target (`doc/layout.rst`). No other block has finished (Known issues) | `make pnr-lh_front`, `make pnr-lh_out` |
+| Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` and `repair_timing` | 0 ns or more | -C -0.283 ns (1 failing endpoint), -R +0.057 ns (none). After `repair_design` alone -1.704 ns (55) and -0.396 ns (68) | `make synth` |
 
 The size of each unit in -C, from the synthesis step of `make synth` (totals include the 40
 SRAM macros). Buffers are the `sg13g2_buf` cells that synthesis inserts, and logic is what is
@@ -145,18 +145,15 @@ left without buffers, flops and macros.
 | Unit | Cells | Buffers | Logic | Flops | Macros | mm2 |
 |---|---|---|---|---|---|---|
 | lh_front | 22,412 | 3,062 | 16,515 | 2,834 | 1 | 0.489 |
-| lh_ring | 29,207 | 7,930 | 17,202 | 4,063 | 12 | 3.639 |
-| lh_sched | 106,735 | 58,537 | 38,350 | 9,848 | 0 | 1.396 |
-| lh_fft | 408,434 | 208,975 | 182,705 | 16,736 | 18 | 6.604 |
-| lh_of | 365,736 | 186,683 | 166,964 | 12,087 | 2 | 4.352 |
-| lh_cstore | 11,620 | 1,846 | 7,808 | 1,959 | 7 | 3.422 |
-| lh_class | 12,388 | 1,598 | 7,725 | 3,065 | 0 | 0.269 |
+| lh_ring | 30,067 | 8,303 | 17,511 | 4,241 | 12 | 3.654 |
+| lh_sched | 109,798 | 60,168 | 39,615 | 10,015 | 0 | 1.417 |
+| lh_fft | 396,466 | 203,047 | 176,628 | 16,773 | 18 | 6.539 |
+| lh_of | 342,804 | 174,363 | 158,116 | 10,323 | 2 | 4.076 |
+| lh_cstore | 11,488 | 1,824 | 7,698 | 1,959 | 7 | 3.423 |
+| lh_class | 12,506 | 1,625 | 7,789 | 3,092 | 0 | 0.271 |
 | lh_out | 50,683 | 18,814 | 23,918 | 7,951 | 0 | 0.775 |
 
-These figures and the slack above come from `make synth` on the RTL before this round's
-changes to the ring (voted read position), the classifier (voted control state), the
-transform (delay-line word parity) and the filter (the bit-exact size cuts), which were not
-synthesized.
+These figures and the slack above come from `make synth` on the present RTL.
 
 ### Delay misses
 
@@ -262,31 +259,27 @@ in full.
   peak search is kept as its own hierarchy for this reason. `make synth` checks every compared
   register pair of lh_of and lh_ring and every voted copy in its netlists (`syn/pair_check.py`
   and `syn/tmr_check.py`) and fails if one is lost. The check lists the pairs by register name,
-  so a renamed register fails it until the list is updated. The transform renamed its energy
-  squares and twiddle partial products this round.
+  so a renamed register fails it until the list is updated. A flop that drives a unit's output
+  unchanged takes the output's name in the netlist, so three pairs are listed by their outputs
+  (`u_refine.rd_buf_o`, `u_win.unc_o` and `u_win.stat_o`).
 - In `cs_double_meets_scrub` no run can be shown to meet the write-back in the same cycle, and
   `unit-cstore` covers that case. The model never predicts channel flag 4 (raw overrun), so
   `raw_select_flags_r` checks those records against the selection rule applied to their own
   fields.
-- 64 MHz is missed. This round split every twiddle product and the energy check's squares
-  into registered partial products, registered the store's macro read data (five-cycle
-  reads), registered the ADC bus at the port, drove the ring's window stream from flops, and
-  registered stats and results at the scheduler's input and the filter's result at its output.
-  `make synth` on that RTL with the datapath watchdog gives -5.144 ns in -C and -6.046 ns in
-  -R at the slow corner. Every unit's worst path now starts at the watchdog's flush count
-  (`u_sched.u_watchdog.flush_left_q`): the flush reaches the clear of nearly every control
-  and pipeline register of the ring's pass readers, the transform and the filter in the same
-  cycle, through up to 33 stages. The flush has to be distributed through registers in each
-  unit, with the scheduler's flush length extended by the same cycles, and the paths behind it
-  are not known until then. The scheduler's head select stays in 29 one-hot copies; the
-  scheduler note says why. `repair_timing`, hold and the fast corner were not run in
-  `make synth`.
-- `make synth` reports three compared register pairs lost in the netlist: `u_refine.rd_buf_q`
-  and its check copy in lh_of, and `u_win.word_unc_q` and `u_win.stat_q` with their check
-  copies in lh_ring. The netlist has no flop of that name, so either synthesis merged the
-  pair, which would leave a check comparing a register with itself, or the register was
-  renamed and the list in `syn/pair_check.py` is stale. This was not traced, and `make synth`
-  fails on it.
+- `make synth` fails in -C by one path: after `repair_timing` the worst setup slack is
+  -0.283 ns at one endpoint, from the transform's input tag register (`u_input.pipe_tag_o`)
+  through 54 stages into a data input of the delay-line macro of the first butterfly of stage
+  pair 0. -R passes with +0.057 ns. The flush is now registered once at the entry of the ring,
+  the transform and the filter, and the scheduler drives it from a flop, so it no longer sets
+  any unit's worst path. After `repair_design` alone the slack is -1.704 ns in -C and
+  -0.396 ns in -R. Hold and the fast corner are not timed in `make synth`.
+- Timed alone under the block constraints (the layout flow's synthesis, then the timing step of
+  `make synth`, not a make target), lh_sched misses 64 MHz: -2.033 ns at 42 endpoints in -C
+  and -0.525 ns at 36 in -R, on paths from `overrun_i`, `now_i`, `ch_en_i` and `evt_valid_i`
+  given the normal input arrival of 7.5 ns, and `seq_next_o` misses its output share by
+  0.489 ns in -R. lh_fft alone gave +0.767 ns with no failing endpoint in a run made just before
+  its last two commits, which cut its flush and reset trees (the run's exact tree was not
+  recorded), and lh_of alone met it with +0.103 ns on `cs_req_o`.
 - `lh_of` is nearly as large as `lh_fft`. About half of the cells of both are buffers that
   synthesis inserts (see the unit table). The refinement is 55% of the filter's logic and the
   two product paths 27%. Cuts that keep every result bit-exact took the filter from 160,397 to
@@ -310,25 +303,17 @@ in full.
 - The bounded proofs reach depth 13 (event queue) and 20 (pass ids), so a full queue is
   covered by simulation only. A fault that moves the watchdog's expiry cycle needs more than
   8,192 cycles from reset, and its proof ends undecided rather than failing.
-- `make pnr` has not been run in full. `make pnr-lh_cstore`, `make pnr-lh_cstore_r` and
-  `make pnr-lh_class` finished and meet every target. lh_front was stopped in detailed routing
-  on a loaded machine, under earlier constraints that gave every port 4.0 ns. The -R runs of
-  lh_ring and lh_out, also under those earlier constraints, were stopped in detailed routing:
-  lh_ring -R after its macro rows were spaced to fix a global-routing overflow, with 37,850
-  violations left late in its second pass, and lh_out -R with 72,656 violations in its third
-  pass and not converging, mostly Metal2 shorts and spacing. A second lh_ring -R run under the
-  present constraints, on a quiet machine, was stopped early in its second detailed-routing
-  pass, after the first ended with 48,949 violations. lh_ring and lh_out in -C were taken to
-  the floorplan only. So the raw readout of the ring, the raw record formatter and the
-  selection registers of -R have no finished layout. lh_sched, whose admission differs in -R,
-  is not laid out in either variant, nor are the lh_fft and lh_of submodule blocks. They have
-  no target yet: the scheduler's result slots and the filter's macro and peak queue sit outside
-  every submodule, and the five stage pairs differ only by a parameter. KLayout DRC is not run,
-  only the router's DRC count is checked.
+- `make pnr` has not passed, because most blocks have not been laid out on the present flow
+  settings. lh_front and lh_out -C finished and meet every target. lh_out -R had routed to 0
+  violations and lh_ring -C was in global routing when this list was written. lh_ring -R,
+  lh_sched in both variants and every block of lh_fft and lh_of have not been run. lh_class
+  and lh_cstore in both variants met every target under the earlier settings with their
+  present RTL and were not run again. lh_of_refine and lh_fft_energy (about 94,000 and 82,000
+  cells without synthesis buffers) are estimated at about five hours each on two cores.
+  KLayout DRC is not run, only the router's DRC count is checked.
 - The block constraints budget the paths between blocks for setup only (`doc/layout.rst`,
-  Constraints). The shares of lh_sched, lh_of and lh_fft are not checked by any layout, because
-  those units have no block yet, and the filter's share leaves 1.0 ns from its flush input to
-  `cs_req_o`. The minimum port delays of 0.5 ns do not add up across blocks, so hold between
+  Constraints). The shares of lh_sched and of the lh_fft and lh_of blocks are not checked by
+  any layout yet, because those blocks have not been run. The minimum port delays of 0.5 ns do not add up across blocks, so hold between
   blocks is not covered by the block layouts.
 - `make gate` has not completed a run on a full-size netlist. Verilator and Icarus could not
   read the million-cell netlist with cells as modules within 8 GB, so `dv/gate/gate_netlist.py`
