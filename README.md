@@ -133,7 +133,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with 
 | Watchdog stops at 500 events/s | every trigger one record, the affected events re-run or flagged as specified | 7 datapath stops, a window reader stop, a classifier stop, and flips of a voted copy of the window reader's read position and of the formatter state: every record equal to the model told how each pass ended, 6 expiries, CNT_TMR 2 | `make test` (`wd_stops`) |
 | Coefficient fetch upsets at the top | caught | 8 of 8 caught, 4 of them through a watchdog expiry | `make test` (`coef_fetch_upsets`) |
 | Formal proofs | every proof passes and fails on its deliberate fault | 13 of 13 proofs pass (FIFO at two depths, store arbiter at two bounds, event queue to depth 13, pass ids to depth 20, four watchdog properties, record formatter unbounded and to depth 12, output stage unbounded), 24 of 24 faults fail, in 10 min on a loaded machine | `make formal` |
-| Line and branch coverage | 90% of lines and of branches | 99.3% of lines (4,906 of 4,939) and 99.2% of branches (1,399 of 1,410, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
+| Line and branch coverage | 90% of lines and of branches | 99.2% of lines (4,741 of 4,780) and 99.2% of branches (1,444 of 1,456, arms of an `if` or `case` only) over the shipped RTL of both variants, every unit at least 95.6% and 96.9%; 68 of 68 cover points hit | `make coverage` |
 | Synthesized size with SRAM macros | none | -C: 976,229 cells (471,206 of them buffers inserted by synthesis), 57,190 flops, 20.64 mm2. -R: 987,284 cells (478,818 buffers), 56,010 flops, 20.70 mm2 | `make synth` |
 | Block layouts: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met | On the present flow settings: lh_front 29,595 cells, setup +0.672 / +5.178 ns and hold +0.308 / +0.128 ns (slow / fast), 0 DRC. lh_out -C 47,694 cells, setup +0.472 / +1.668 ns and hold +0.460 / +0.190 ns, 0 DRC. On the earlier settings, RTL unchanged since: lh_cstore -C and -R and lh_class met every target (`doc/layout.rst`). No other block has finished (Known issues) | `make pnr-lh_front`, `make pnr-lh_out` |
 | Worst setup slack at 64 MHz, slow corner, placement-based wires, after `repair_design` and `repair_timing` | 0 ns or more | -C -0.283 ns (1 failing endpoint), -R +0.057 ns (none). After `repair_design` alone -1.704 ns (55) and -0.396 ns (68) | `make synth` |
@@ -327,8 +327,9 @@ in full.
 - The record formatter and the output stage are proved separately, with the CRC word left
   free. `lh_out` as a whole, its 8-word FIFO inside it and the -R raw readout are covered by
   simulation only, and the records keep their shipped lengths (54 and 7 words) in the proofs.
-- CI aims at half an hour and took 44 minutes on 8 cores that were also running two block
-  layouts: `make test` and `make coverage` 43 minutes (the top-level tests 20 minutes), and the
-  mutants and `make formal` 42 minutes.
+- CI aims at half an hour and took 118 minutes on 8 cores that were also running two full
+  `make synth` runs and three block layouts (load average up to 29): `make test` and
+  `make coverage` 118 minutes, and the mutants and `make formal` 118 minutes. On a quieter
+  machine it took 44 minutes before this round.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
