@@ -330,6 +330,6 @@ in full.
 - CI aims at half an hour and took 118 minutes on 8 cores that were also running two full
   `make synth` runs and three block layouts (load average up to 29): `make test` and
   `make coverage` 118 minutes, and the mutants and `make formal` 118 minutes. On a quieter
-  machine it took 44 minutes before this round.
+  machine it took 44 minutes before the flush was registered.
 - The GF(2^6) multiplier gate counts in the BCH note are derived by applying the
   reference paper's steps, because parts of its formulas were not legible.
