@@ -211,8 +211,9 @@ the syndromes too little of the cycle. The register costs one cycle of read late
 
 The CRC compare of the walk feeds the set state in the same cycle, from the decoder's output
 register through a 51-bit equality. A register there would make every set valid one cycle
-later after reset than the interface specification states. We have not synthesized the
-store since these changes.
+later after reset than the interface specification states. In ``make synth`` no path of the
+store fails in either variant after ``repair_timing``, and its block layouts in both variants,
+run on its present RTL, meet every target (Layout, Earlier settings).
 
 Verification
 ------------

@@ -29,8 +29,7 @@ No product wider than 18 x 18 bits is formed in one cycle. Every twiddle product
 pairs, the split and the inverse split, is registered as two partial products of the upper
 and the lower half of its data operand (the lower half unsigned), and the next cycle adds them,
 forms the difference and rounds. That cycle held the difference and the rounding before, so
-the latencies did not change. In the last synthesis the full product of stage pair 1 missed
-64 MHz at the slow corner by 2.25 ns.
+the latencies did not change.
 
 The two reorder buffers share two banks of 1,024 x 44 bits. Bank 0 keeps bins below 512 of
 both buffers and bank 1 the others, so the split reads both bins of a pair in one cycle and

@@ -12,10 +12,12 @@ Normal operation
 
 The ADC bus and ``timestamp_i`` are registered at the port before any logic, because the bus
 arrives with 4 ns of input delay. The -R netlist missed 64 MHz by 1.48 ns from the channel input
-to the period timestamp before this register was added, and it has not been timed since. The
-port register's valid flop is reset, so a beat during reset is dropped and a beat in the first
-cycle after reset is accepted, as before. The timestamp is registered alongside, so a period
-still takes the timestamp of the cycle of its channel-0 beat.
+to the period timestamp before this register was added. In ``make synth`` no path of
+``lh_front`` fails in either variant after ``repair_timing``, and its block layout meets its
+targets (Layout, Present settings). The port register's valid flop is reset, so a beat during
+reset is dropped and a beat in the first cycle after reset is accepted, as before. The
+timestamp is registered alongside, so a period still takes the timestamp of the cycle of its
+channel-0 beat.
 
 The beat acceptance sits between the port register and the flops of ``smp_o``. A beat is
 accepted if it is a channel-0 beat, or if a period is open and its channel is below 12 and not

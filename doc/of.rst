@@ -321,9 +321,10 @@ cycle count of ``make unit-of`` unchanged.
      - 160,397
      - 154,102
 
-The design was not synthesized with the flow after these changes. With the same changes and
-three candidates, a run of ``lh_of_refine`` alone gives 53,709 cells, so ``nc - 2`` and
-``nc + 2`` with their share of the neighbour copy cost about 31,500.
+These changes are in the RTL that ``make synth`` ran on, and the README's unit table gives
+``lh_of`` from that run. With the same changes and three candidates, a run of ``lh_of_refine``
+alone gives 53,709 cells, so ``nc - 2`` and ``nc + 2`` with their share of the neighbour copy
+cost about 31,500.
 
 Flush
 -----

@@ -80,7 +80,8 @@ wires estimated from a global placement and after ``repair_design``:
      - 2.053 ns, 9.675 ns
      - 1.943 ns, 9.679 ns
 
-The full design has not been synthesized with this change.
+The sample register is in the RTL that ``make synth`` ran on. In that run no path of ``lh_ring``
+fails in either variant after ``repair_timing``, and the README's unit table gives its size.
 
 The write and every read reach the RAM one cycle after their grants, so the order of accesses
 on a port is the order of the grants. The scrub's cancel compare and the lock check look at the
@@ -234,8 +235,8 @@ the pre-reader and 674 in the window reader. ``syn/pair_check.py`` lists the sid
 A flop that drives an output of ``lh_ring_win`` unchanged takes the name of that output, so the
 list names the word's uncorrectable flag ``u_win.unc_o`` and the status fields above
 ``check_fail`` ``u_win.stat_o``. Both are separate flops from their inverted copies. The check
-passes on the flow's synthesis of ``lh_ring`` alone in both variants, and ``make synth`` has not
-been run with this list.
+passes on the flow's synthesis of ``lh_ring`` alone in both variants. ``make synth`` ran the
+check with this list, and it found every pair of the ring and the filter in both variants.
 
 Raw readout
 -----------
