@@ -155,6 +155,17 @@ LOAD_PERIODS = 110                     # one burst load and its read-back, worst
 RELOAD_SCALES = (1.0, 0.5, 0.5, 1.0)   # a channel alternates between same and new contents
 
 
+def poisson_onsets(rng, first, events, rate):
+    """Onsets of events at random at the mean rate per second, from period first + 200 on."""
+    onset = first + 200
+    per_period = rate / SAMPLE_RATE
+    out = []
+    for _ in range(events):
+        onset += rng.exponential(1.0 / per_period)
+        out.append(onset)
+    return out
+
+
 def pass_spans(onsets):
     """Periods in which some pass may be issued or held, merged over overlapping events."""
     charge = lm.charge_of(lm.NUM_CH)

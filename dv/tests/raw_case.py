@@ -200,16 +200,6 @@ def stall_case(case_dir, seed):
 
 
 # POISSON TRAFFIC
-def poisson_onsets(rng, first, events, rate):
-    onset = first + 200
-    per_period = rate / ph.SAMPLE_RATE
-    out = []
-    for _ in range(events):
-        onset += rng.exponential(1.0 / per_period)
-        out.append(onset)
-    return out
-
-
 def slow_sink_margin(onsets):
     """Worst margin, in periods, of the last raw read of every record against T + 3587 on the
     one-in-five sink: T as late as the trigger allows, every record handed over at the latest
@@ -229,7 +219,7 @@ def slow_sink_margin(onsets):
 def poisson_case(case_dir, kind, events, seed, rate):
     rng, layout, stim, first = setup(seed)
     stim["apb"] += raw_writes(first - 100, raw_sel())
-    onsets = poisson_onsets(rng, first, events, rate)
+    onsets = ph.poisson_onsets(rng, first, events, rate)
     if kind == "raw_slow_sink":
         stim["sink"] = dict(pattern="one_in_five", seed=seed)
         margin = slow_sink_margin(onsets)

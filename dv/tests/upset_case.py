@@ -739,19 +739,10 @@ STRAY_AGAIN_EVERY = 3
 STRAY_LAG_MAX = 8           # cycles from a stray to the watchdog pulse of its expiry
 
 
-def burst_onsets(rng, first, events, rate=500.0):
-    per_period = rate / physics.SAMPLE_RATE
-    onsets, onset = [], first + 200
-    for _ in range(events):
-        onset += rng.exponential(1.0 / per_period)
-        onsets.append(onset)
-    return onsets
-
-
 def make_flush_window(case_dir, seed, events, label):
     rng, layout, stim, first = base_case(seed, holdoff=12)
     pulses = [(onset, physics.event_amplitudes(rng, 400, 4000))
-              for onset in burst_onsets(rng, first, events)]
+              for onset in physics.poisson_onsets(rng, first, events, 500.0)]
     report = finish(case_dir, rng, layout, stim, pulses)
     stim = json.loads((Path(case_dir) / "stim.json").read_text())
     entries = [e for e in event_entries(report) if e["exact"]]
